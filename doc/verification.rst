@@ -86,7 +86,7 @@ pcap checks
   ``dv/tests/check_pcap.py DIR`` dissects every pcap file in DIR that has an expectation file beside it (``NAME.expect``) with tshark and compares the named fields frame by frame. Each line of an expectation file is a frame number, a tshark field name and the expected value, and integers match in any base. A field that occurs more than once in a frame is named with the occurrence in brackets (``hsr_prp_supervision.tlv.type[2]`` is the type of the second TLV), and a bare name means the first. A missing tshark, a field tshark does not know, an unparsed line, a missing frame or a value that differs is a failure. Tests that write expectations run the script at their end and fail with it.
 
 Adding tests
-  A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/top_tests.txt`` with their seeds.
+  A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
 
 Top-level tests
 ---------------
@@ -344,7 +344,7 @@ The tests with four nodes need ``tb_top`` elaborated with ``NUM_NODES=4``. Both 
 Measurements
 ~~~~~~~~~~~~
 
-``make latency`` and ``make tc-accuracy`` run the tests of ``dv/tests/top_measure.txt``. ``make oc-accuracy`` and ``make failover`` run ``oc_accuracy`` and ``oc_failover`` from the same list, which print ``MEASURE`` lines and are described under *Ordinary clock tests*. Each prints ``WORST`` lines: the worst SFD-to-SFD latency per frame type (``data``, ``data_vlan``, ``sync``, ``sync_vlan``) with its frame size and count, and the worst correctionField error over all Syncs. A run fails when a figure misses its target or when fewer frames or Syncs were measured than were sent.
+``make latency`` and ``make tc-accuracy`` run the tests of ``dv/tests/cases/top_measure.txt``. ``make oc-accuracy`` and ``make failover`` run ``oc_accuracy`` and ``oc_failover`` from the same list, which print ``MEASURE`` lines and are described under *Ordinary clock tests*. Each prints ``WORST`` lines: the worst SFD-to-SFD latency per frame type (``data``, ``data_vlan``, ``sync``, ``sync_vlan``) with its frame size and count, and the worst correctionField error over all Syncs. A run fails when a figure misses its target or when fewer frames or Syncs were measured than were sent.
 
 .. list-table::
    :header-rows: 1

@@ -15,8 +15,8 @@ ROOT = Path(__file__).resolve().parent.parent
 TOP_F = "rtl/rsp_top.f"
 CHK_F = "rtl/rsp_chk.f"
 TB_F = "dv/tb/tb.f"
-TOP_LIST = "dv/tests/top_tests.txt"
-MEASURE_LIST = "dv/tests/top_measure.txt"
+TOP_LIST = "dv/tests/cases/top_tests.txt"
+MEASURE_LIST = "dv/tests/cases/top_measure.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
 # Measurement runs of each make target, by test name prefix
 MEASURES = {
