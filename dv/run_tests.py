@@ -102,6 +102,15 @@ def top_jobs(root, sim, rows):
     return jobs
 
 
+def job_weight(job):
+    _, argv, kind = job
+    if kind == "unit":
+        return 1
+    nodes = [int(word.split("=", 1)[1]) for word in argv
+             if word.startswith("-GNUM_NODES=")]
+    return 2 * (nodes[0] if nodes else 1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     group = parser.add_mutually_exclusive_group(required=True)
@@ -142,6 +151,9 @@ def main():
             sys.exit(f"run_tests: no such test: {' '.join(sorted(missing))}")
     if not jobs:
         sys.exit("run_tests: no test selected; an empty run is a failure")
+
+    # Longest first, so that the multi-switch tests do not end the run alone
+    jobs.sort(key=job_weight, reverse=True)
 
     failed = []
     passed = 0
