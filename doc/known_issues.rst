@@ -56,12 +56,8 @@ Weaknesses
      - ``TX_RESET_DROP`` counts only frames taken from the queues during the reset. The other two are held by the port side, which is in reset and gives no event for them.
    * - When more than four end-time decisions wait for another copy's end at once, the fifth loses its waiting ports.
      - Forwarding has four parking slots. With the rules built now no decision ever waits, because no port is a candidate of copies from two ingress ports. QuadBox forwarding will make such waits possible.
-   * - The RedBox rules are covered by one top-level smoke test (``redbox_smoke``) on a single switch, with no ring of switches, SAN or PRP LAN behind the interlink and no comparison against the reference model.
-     - The model-checked top-level tests of both RedBox modes are not written yet.
    * - A source learned while all four ways of its set are taken is not stored, so its frames are not removed as originator's and unicasts to it go on round the ring.
      - Live entries are never evicted. ``PROXY_OVERFLOW`` counts the case. The duplicate table still stops the frames the RedBox sent from being sent twice out of a port.
-   * - The two stages of the proxy lookup add 5 ns to every record, including ring cut-through.
-     - The latency figures of the README were measured before, and ``make latency`` has not been run again.
    * - A unicast from the interlink to another proxy node of the pair is still sent into the ring.
      - Only ring-port records use the proxy lookup. The frame is removed when it comes back to the RedBox.
    * - An HSR-tagged frame received on a RedBox interlink is dropped and counted nowhere.
@@ -72,10 +68,6 @@ Weaknesses
      - Both rules were built as specified. Whether the standard wants one of them only is not checked.
    * - A commit that changes a pair's mode during a supervision round can send the rest of the round with the TLV type of the old mode in the format of the new one.
      - The generator takes the mode at the start of a round and forwarding at each frame's end record.
-   * - The supervision generator and the walk port of the proxy node table have not been through synthesis.
-     - ``make synth`` has not been run since they were added. The walk port is a 128-to-1 select of 50 bits.
-   * - The supervision rules are covered at the top level by one smoke test on one switch (``sup_smoke``), without the reference model, a ring of switches or a PRP pair.
-     - The model-checked top-level tests of supervision are not written yet.
    * - The local quota is checked only at a frame's admission, so local frames can hold up to 39 cells over it.
      - A frame admitted under the quota is never cut for the quota.
    * - Peer delay frames on HSR ring ports carry an HSR tag, and received tagged or untagged ones are both accepted.
@@ -86,8 +78,6 @@ Weaknesses
      - Keeping the responder's identity would cost 80 flops per port. A link with two responders gives wrong samples instead of the fault that IEEE 1588 asks to report.
    * - The metadata word of a generated Pdelay_Resp holds the low 48 bits of the request's residence time, and its PTP receive time is zero.
      - The unit keeps only the 48 bits the rewriter uses. The PTP record that the host classifier writes for the frame is therefore meaningless, and no PTP unit may use records of port 6 generator frames.
-   * - The reference model does not model two-step conversion, and ``ring_two_step`` checks converted Syncs against bounds (twoStep flag, originTimestamp, correctionField above the sum of both corrections and the link delay by less than 20 µs) rather than exact residence times.
-     - The exact check needs the model's conversion, which is written separately from the step converter design note.
    * - The step converter's unit testbench never puts a Follow_Up in the same cycle as the tick that expires its Sync, so the rule that the Follow_Up wins in that cycle is not checked.
      - The tick phase is internal to the unit. A version of the unit in which the timeout wins passes the testbench.
    * - The formal proofs of duplicate discard, forwarding and the queues are bounded, not complete. They run at small sizes, and the duplicate-table and queue runs restrict keys and egress ports.
