@@ -381,6 +381,35 @@ Step converter
 
   The Follow_Up itself is never forwarded. The host copy of a converted Sync is the two-step Sync as received. Each port holds at most 4 Syncs at a time. A Sync that finds every hold of its port taken is dropped and counted in ``STEP_NOSLOT``. A held Sync whose Follow_Up has not arrived ``HOLD_TIME`` to ``HOLD_TIME`` + 1 units of 4,096 core cycles after its end is dropped and counted in ``STEP_TIMEOUT``, and a Follow_Up that releases nothing is counted in ``STEP_ORPHAN``, all at the ingress port. A dropped Sync reaches no port and leaves no state in the duplicate table. A held Sync counts against the buffer like any other frame, and its port keeps the configuration set of the Sync until the release, so a commit of that port can stay pending for up to the hold time.
 
+Forwarding in PRP node mode
+---------------------------
+
+Ports A and B of a pair in PRP node mode are the node's connections to LAN A and LAN B. Nothing is forwarded from one LAN port to the other, and the interlink of the pair drops every frame. The LAN of a port is ``LAN`` of its active set (0 is LAN A), and a received frame carries a trailer only when it passes every check of the PRP trailer under Frame formats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received on
+     - Frame
+     - Sent to
+   * - A or B
+     - valid trailer, not PTP, for the node address or a group address
+     - host once, trailer removed
+   * - A or B
+     - no valid trailer, or PTP, for the node address or a group address
+     - host, no duplicate check, a valid trailer removed (PTP only when ``PTP_TO_HOST`` is set)
+   * - A or B
+     - other unicast
+     - nowhere
+   * - host, TDEST = pair
+     - not PTP
+     - A and B, each with a trailer that holds the node's next sequence number, the LAN of the egress port and the LSDU size
+   * - host, TDEST = pair
+     - PTP
+     - A and B unchanged, without a trailer, no duplicate check
+
+Every decision is made at the end record of a good frame, so an errored frame reaches nobody. The source address is not compared with the node address, so a frame of this node that comes back on a LAN is treated like any other. The duplicate key of a frame with a trailer is the source address and the trailer's sequence number, and the copy that arrives first is delivered. A redundant host frame registers its key with both LAN ports as candidates, so it takes one number of the node's sequence counter and its two copies carry the same number. A valid trailer whose LAN identifier differs from the LAN of the port counts ``WRONG_LAN``, and the frame is still delivered. A frame counts ``UNIQUE`` when a copy was queued for the host, and ``DUPLICATE`` when the table was asked, the host had queue credit and no copy was granted.
+
 Forwarding in RedBox modes
 --------------------------
 
