@@ -1406,6 +1406,13 @@ Generator registers
      - Announce and Sync are generated for the ports in MASTER state
    * -
      -
+     - 1
+     - TWO_STEP
+     - RW
+     - 0x0
+     - Syncs are two-step, each followed by a Follow_Up
+   * -
+     -
      - 7:4
      - TRANSPORT
      - RW
@@ -1515,7 +1522,14 @@ Generator registers
      - COUNT
      - RO
      - 0x0
-     - messages skipped because the previous one of their kind was still being sent
+     - messages skipped because the previous one of their kind (a two-step Sync with its Follow_Ups) was still being sent
+   * - 0x030
+     - GEN_FOLLOW_UP_SENT
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - Follow_Up frames sent
 
 The counters of the servo, best-master and generator blocks are 32 bits, wrap, read zero after core reset, and count the events of every cycle before the access phase of a read. The clock identity and dataset in the ``BMC_*`` registers are also what the generator writes into its Announces and sourcePortIdentity. A write to a setting applies from the next cycle.
 

@@ -516,6 +516,7 @@ package rsp_pkg;
   // PTP GENERATOR
   typedef struct packed {
     logic        enable;
+    logic        two_step;               // Syncs with a Follow_Up
     logic [31:0] sync_period;            // core cycles, zero for none
     logic [31:0] announce_period;        // core cycles, zero for none
     logic [7:0]  domain;
@@ -537,6 +538,7 @@ package rsp_pkg;
 
   typedef struct packed {
     logic sync_sent;
+    logic follow_up_sent;
     logic announce_sent;
     logic late;
   } ptpgen_evt_t;

@@ -49,6 +49,7 @@ module rsp_csr_clock
     CNT_SYNC_SENT,
     CNT_ANNOUNCE_SENT,
     CNT_LATE,
+    CNT_FOLLOW_UP_SENT,
     CNT_NUM
   } count_e;
 
@@ -234,6 +235,7 @@ module rsp_csr_clock
   always_comb begin
     gen_cfg                       = '0;
     gen_cfg.enable                = gen_ctrl[REG_GEN_CTRL_ENABLE_LSB];
+    gen_cfg.two_step              = gen_ctrl[REG_GEN_CTRL_TWO_STEP_LSB];
     gen_cfg.transport_specific    = gen_ctrl[REG_GEN_CTRL_TRANSPORT_LSB+:4];
     gen_cfg.sync_log_interval     = gen_ctrl[REG_GEN_CTRL_SYNC_LOG_LSB+:8];
     gen_cfg.announce_log_interval = gen_ctrl[REG_GEN_CTRL_ANNOUNCE_LOG_LSB+:8];
@@ -258,18 +260,19 @@ module rsp_csr_clock
   logic [       2:0] increment[CNT_NUM];
 
   always_comb begin
-    increment[CNT_SAMPLES]       = 3'(servo_evt.sample);
-    increment[CNT_PAIRS]         = 3'(servo_evt.pair);
-    increment[CNT_FU_LOST]       = 3'(servo_evt.fu_lost);
-    increment[CNT_LARGE]         = 3'(servo_evt.large_offset);
-    increment[CNT_STEPS]         = 3'(servo_evt.step);
-    increment[CNT_TAKEN]         = 3'($countones(bmc_evt.taken));
-    increment[CNT_RATE_DROPS]    = 3'($countones(bmc_evt.rate_drop));
-    increment[CNT_CHANGES]       = 3'($countones(bmc_evt.changed));
-    increment[CNT_GM_CHANGES]    = 3'(bmc_evt.gm_change);
-    increment[CNT_SYNC_SENT]     = 3'(gen_evt.sync_sent);
-    increment[CNT_ANNOUNCE_SENT] = 3'(gen_evt.announce_sent);
-    increment[CNT_LATE]          = 3'(gen_evt.late);
+    increment[CNT_SAMPLES]        = 3'(servo_evt.sample);
+    increment[CNT_PAIRS]          = 3'(servo_evt.pair);
+    increment[CNT_FU_LOST]        = 3'(servo_evt.fu_lost);
+    increment[CNT_LARGE]          = 3'(servo_evt.large_offset);
+    increment[CNT_STEPS]          = 3'(servo_evt.step);
+    increment[CNT_TAKEN]          = 3'($countones(bmc_evt.taken));
+    increment[CNT_RATE_DROPS]     = 3'($countones(bmc_evt.rate_drop));
+    increment[CNT_CHANGES]        = 3'($countones(bmc_evt.changed));
+    increment[CNT_GM_CHANGES]     = 3'(bmc_evt.gm_change);
+    increment[CNT_SYNC_SENT]      = 3'(gen_evt.sync_sent);
+    increment[CNT_ANNOUNCE_SENT]  = 3'(gen_evt.announce_sent);
+    increment[CNT_LATE]           = 3'(gen_evt.late);
+    increment[CNT_FOLLOW_UP_SENT] = 3'(gen_evt.follow_up_sent);
   end
 
   always_ff @(posedge clk) begin
@@ -347,6 +350,7 @@ module rsp_csr_clock
         REG_GEN_SYNC_SENT[7:0]: rdata = count[CNT_SYNC_SENT];
         REG_GEN_ANNOUNCE_SENT[7:0]: rdata = count[CNT_ANNOUNCE_SENT];
         REG_GEN_LATE[7:0]: rdata = count[CNT_LATE];
+        REG_GEN_FOLLOW_UP_SENT[7:0]: rdata = count[CNT_FOLLOW_UP_SENT];
         default: hit = 1'b0;
       endcase
     end else begin

@@ -745,9 +745,11 @@ package rsp_reg_pkg;
   // GEN OFFSETS
   localparam logic [15:0] REG_GEN_CTRL = 16'h0000;
   localparam logic [31:0] REG_GEN_CTRL_RESET = 32'h00000000;
-  localparam logic [31:0] REG_GEN_CTRL_WMASK = 32'hFFFFFFF1;
+  localparam logic [31:0] REG_GEN_CTRL_WMASK = 32'hFFFFFFF3;
   localparam int REG_GEN_CTRL_ENABLE_LSB = 0;
   localparam int REG_GEN_CTRL_ENABLE_W = 1;
+  localparam int REG_GEN_CTRL_TWO_STEP_LSB = 1;
+  localparam int REG_GEN_CTRL_TWO_STEP_W = 1;
   localparam int REG_GEN_CTRL_TRANSPORT_LSB = 4;
   localparam int REG_GEN_CTRL_TRANSPORT_W = 4;
   localparam int REG_GEN_CTRL_SYNC_LOG_LSB = 8;
@@ -813,6 +815,11 @@ package rsp_reg_pkg;
   localparam logic [31:0] REG_GEN_LATE_WMASK = 32'h00000000;
   localparam int REG_GEN_LATE_COUNT_LSB = 0;
   localparam int REG_GEN_LATE_COUNT_W = 32;
+  localparam logic [15:0] REG_GEN_FOLLOW_UP_SENT = 16'h0030;
+  localparam logic [31:0] REG_GEN_FOLLOW_UP_SENT_RESET = 32'h00000000;
+  localparam logic [31:0] REG_GEN_FOLLOW_UP_SENT_WMASK = 32'h00000000;
+  localparam int REG_GEN_FOLLOW_UP_SENT_COUNT_LSB = 0;
+  localparam int REG_GEN_FOLLOW_UP_SENT_COUNT_W = 32;
 
   // SUP OFFSETS
   localparam logic [15:0] REG_SUP_CTRL = 16'h0000;

@@ -1,4 +1,4 @@
-// Announce and one-step Sync generator for the ports in MASTER state.
+// Announce, Sync and Follow_Up generator for the ports in MASTER state.
 module rsp_ptpgen
   import rsp_pkg::*;
 (
@@ -20,13 +20,21 @@ module rsp_ptpgen
   localparam int WordIndexW = 4;
 
   localparam logic [7:0] CtlSync = 8'h00;
+  localparam logic [7:0] CtlFollowUp = 8'h02;
   localparam logic [7:0] CtlAnnounce = 8'h05;
+  localparam logic [7:0] FlagTwoStep = 8'h02;  // first byte of flagField
 
   typedef enum logic [1:0] {
     GEN_IDLE,
     GEN_LOAD,
     GEN_SEND
   } gen_state_e;
+
+  typedef enum logic [1:0] {
+    MSG_SYNC,
+    MSG_FOLLOW_UP,
+    MSG_ANNOUNCE
+  } msg_kind_e;
 
   // SCHEDULE
   logic [31:0] sync_count;
@@ -89,9 +97,29 @@ module rsp_ptpgen
   // FRAME BUILDER
   typedef logic [7:0] frame_t[FrameBytes];
 
-  function automatic frame_t build(input logic announce, input logic [15:0] seq,
-                                   input logic [1:0] group);
-    frame_t bytes;
+  function automatic frame_t build(input msg_kind_e kind, input logic two_step,
+                                   input logic [15:0] seq, input logic [1:0] group,
+                                   input logic [79:0] origin);
+    frame_t       bytes;
+    logic         announce;
+    logic   [3:0] msg_type;
+    logic   [7:0] control;
+
+    announce = kind == MSG_ANNOUNCE;
+    unique case (kind)
+      MSG_SYNC: begin
+        msg_type = PTP_SYNC;
+        control  = CtlSync;
+      end
+      MSG_FOLLOW_UP: begin
+        msg_type = PTP_FOLLOW_UP;
+        control  = CtlFollowUp;
+      end
+      default: begin
+        msg_type = PTP_ANNOUNCE;
+        control  = CtlAnnounce;
+      end
+    endcase
     bytes = '{default: '0};
 
     // ETHERNET HEADER
@@ -100,17 +128,25 @@ module rsp_ptpgen
     {bytes[12], bytes[13]} = ETH_PTP;
 
     // PTP COMMON HEADER
-    bytes[14] = {cfg.transport_specific, announce ? PTP_ANNOUNCE : PTP_SYNC};
+    bytes[14] = {cfg.transport_specific, msg_type};
     bytes[15] = 8'h02;
     {bytes[16], bytes[17]} = announce ? 16'd64 : 16'd44;
     bytes[18] = cfg.domain;
     {bytes[20], bytes[21]} = announce ? cfg.announce_flags : 16'h0;
+    if ((kind == MSG_SYNC) && two_step) bytes[20] = FlagTwoStep;
     {bytes[34], bytes[35], bytes[36], bytes[37], bytes[38], bytes[39], bytes[40], bytes[41]} =
         cfg.clock_id;
     {bytes[42], bytes[43]} = {13'h0, 3'(group) + 3'd1};
     {bytes[44], bytes[45]} = seq;
-    bytes[46] = announce ? CtlAnnounce : CtlSync;
+    bytes[46] = control;
     bytes[47] = announce ? cfg.announce_log_interval : cfg.sync_log_interval;
+
+    // FOLLOW_UP BODY
+    if (kind == MSG_FOLLOW_UP) begin
+      {bytes[OriginByte], bytes[OriginByte+1], bytes[OriginByte+2], bytes[OriginByte+3],
+       bytes[OriginByte+4], bytes[OriginByte+5], bytes[OriginByte+6], bytes[OriginByte+7],
+       bytes[OriginByte+8], bytes[OriginByte+9]} = origin;
+    end
 
     // ANNOUNCE BODY
     if (announce) begin
@@ -129,7 +165,9 @@ module rsp_ptpgen
 
   // SENDER
   gen_state_e                  state;
-  logic                        sending_announce;
+  msg_kind_e                   kind;
+  logic                        two_step;  // mode of the Sync being sent
+  logic       [          79:0] sync_origin;
   logic       [    Groups-1:0] groups_left;
   logic       [           1:0] group;
   frame_t                      frame;
@@ -151,32 +189,36 @@ module rsp_ptpgen
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state             <= GEN_IDLE;
-      sending_announce  <= 1'b0;
-      groups_left       <= '0;
-      word_index        <= '0;
-      first_taken       <= 1'b0;
-      sync_done         <= 1'b0;
-      announce_done     <= 1'b0;
-      evt.sync_sent     <= 1'b0;
-      evt.announce_sent <= 1'b0;
+      state              <= GEN_IDLE;
+      kind               <= MSG_SYNC;
+      two_step           <= 1'b0;
+      groups_left        <= '0;
+      word_index         <= '0;
+      first_taken        <= 1'b0;
+      sync_done          <= 1'b0;
+      announce_done      <= 1'b0;
+      evt.sync_sent      <= 1'b0;
+      evt.follow_up_sent <= 1'b0;
+      evt.announce_sent  <= 1'b0;
     end else begin
-      sync_done         <= 1'b0;
-      announce_done     <= 1'b0;
-      evt.sync_sent     <= 1'b0;
-      evt.announce_sent <= 1'b0;
+      sync_done          <= 1'b0;
+      announce_done      <= 1'b0;
+      evt.sync_sent      <= 1'b0;
+      evt.follow_up_sent <= 1'b0;
+      evt.announce_sent  <= 1'b0;
       unique case (state)
         GEN_IDLE: begin
           if ((sync_pend && !sync_done) || (announce_pend && !announce_done)) begin
-            sending_announce <= !(sync_pend && !sync_done);
-            groups_left      <= groups_now;
-            state            <= GEN_LOAD;
+            kind        <= (sync_pend && !sync_done) ? MSG_SYNC : MSG_ANNOUNCE;
+            two_step    <= cfg.two_step;
+            groups_left <= groups_now;
+            state       <= GEN_LOAD;
           end
         end
         GEN_LOAD: begin
           if (groups_left == '0) begin
-            sync_done     <= !sending_announce;
-            announce_done <= sending_announce;
+            sync_done     <= kind != MSG_ANNOUNCE;
+            announce_done <= kind == MSG_ANNOUNCE;
             state         <= GEN_IDLE;
           end else begin
             word_index  <= '0;
@@ -188,10 +230,18 @@ module rsp_ptpgen
           if (take) begin
             first_taken <= 1'b1;
             if (word_index == last_word) begin
-              groups_left[group] <= 1'b0;
-              evt.sync_sent      <= !sending_announce;
-              evt.announce_sent  <= sending_announce;
+              evt.sync_sent      <= kind == MSG_SYNC;
+              evt.follow_up_sent <= kind == MSG_FOLLOW_UP;
+              evt.announce_sent  <= kind == MSG_ANNOUNCE;
               state              <= GEN_LOAD;
+
+              // The Follow_Up of a group goes right after its Sync.
+              if ((kind == MSG_SYNC) && two_step) begin
+                kind <= MSG_FOLLOW_UP;
+              end else begin
+                groups_left[group] <= 1'b0;
+                if (kind == MSG_FOLLOW_UP) kind <= MSG_SYNC;
+              end
             end else begin
               word_index <= word_index + 1'b1;
             end
@@ -202,11 +252,13 @@ module rsp_ptpgen
     end
   end
 
-  // The origin is written when the first word is taken, five words before it is sent.
+  // The origin is written when the first word is taken, five words before it is sent. A
+  // Follow_Up has its origin from the build.
   always_ff @(posedge clk) begin
     if ((state == GEN_LOAD) && (groups_left != '0)) begin
-      frame <= build(sending_announce, sending_announce ? announce_seq : sync_seq, group);
-    end else if ((state == GEN_SEND) && take && !first_taken) begin
+      frame <= build(kind, two_step, (kind == MSG_ANNOUNCE) ? announce_seq : sync_seq, group,
+                     sync_origin);
+    end else if ((state == GEN_SEND) && take && !first_taken && (kind != MSG_FOLLOW_UP)) begin
       {frame[OriginByte], frame[OriginByte+1], frame[OriginByte+2], frame[OriginByte+3],
        frame[OriginByte+4], frame[OriginByte+5], frame[OriginByte+6], frame[OriginByte+7],
        frame[OriginByte+8], frame[OriginByte+9]} <= {
@@ -215,7 +267,13 @@ module rsp_ptpgen
     end
   end
 
-  assign last_word = sending_announce ? WordIndexW'((AnnounceBytes - 1) / 8)
+  always_ff @(posedge clk) begin
+    if ((state == GEN_SEND) && take && !first_taken && (kind == MSG_SYNC)) begin
+      sync_origin <= {time_i.ptp.sec, time_i.ptp.ns};
+    end
+  end
+
+  assign last_word = (kind == MSG_ANNOUNCE) ? WordIndexW'((AnnounceBytes - 1) / 8)
       : WordIndexW'((SyncBytes - 1) / 8);
 
   // OUTPUT
@@ -230,7 +288,8 @@ module rsp_ptpgen
     end
     gen_o.word.sof = (word_index == '0);
     gen_o.word.eof = (word_index == last_word);
-    gen_o.word.last_bytes = sending_announce ? LAST_W'(AnnounceBytes % 8) : LAST_W'(SyncBytes % 8);
+    gen_o.word.last_bytes = (kind == MSG_ANNOUNCE) ? LAST_W'(AnnounceBytes % 8)
+        : LAST_W'(SyncBytes % 8);
   end
 
   always_comb begin

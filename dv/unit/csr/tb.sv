@@ -907,7 +907,11 @@ module tb;
           "clock identity shared by best master and generator");
     wr(BLK_GEN_BASE + REG_GEN_CTRL, 32'h0201_00F1, err);
     check(gen_cfg.enable && gen_cfg.transport_specific == 4'hF && gen_cfg.announce_log_interval == 8'h01
-          && gen_cfg.domain == 8'h02, "generator control");
+          && gen_cfg.domain == 8'h02 && !gen_cfg.two_step, "generator control");
+    wr(BLK_GEN_BASE + REG_GEN_CTRL, 32'h0201_00FF, err);
+    expect_read(BLK_GEN_BASE + REG_GEN_CTRL, 32'h0201_00F3, "GEN_CTRL, bits 3:2 unused");
+    check(gen_cfg.enable && gen_cfg.two_step && gen_cfg.transport_specific == 4'hF,
+          "generator two-step setting");
 
     // status and counters
     servo_offset = -32'sd1234;
@@ -922,7 +926,7 @@ module tb;
     @(negedge clk);
     servo_evt = '{sample: 1'b1, pair: 1'b1, fu_lost: 1'b0, large_offset: 1'b1, step: 1'b0};
     bmc_evt = '{taken: 6'b10_1101, rate_drop: 6'b00_0011, changed: 6'b00_0100, gm_change: 1'b1};
-    gen_evt = '{sync_sent: 1'b1, announce_sent: 1'b0, late: 1'b1};
+    gen_evt = '{sync_sent: 1'b1, follow_up_sent: 1'b1, announce_sent: 1'b0, late: 1'b1};
     repeat (3) @(negedge clk);
     servo_evt = '0;
     bmc_evt = '0;
@@ -936,6 +940,9 @@ module tb;
     wr(BLK_GEN_BASE + REG_GEN_LATE, 32'h0, err);
     check(!err, "write to a counter ignored without error");
     expect_read(BLK_GEN_BASE + REG_GEN_LATE, 32'd3, "GEN_LATE kept");
+    expect_read(BLK_GEN_BASE + REG_GEN_FOLLOW_UP_SENT, 32'd3, "GEN_FOLLOW_UP_SENT");
+    expect_read(BLK_GEN_BASE + REG_GEN_ANNOUNCE_SENT, 32'd0, "GEN_ANNOUNCE_SENT");
+    expect_error(1'b0, BLK_GEN_BASE + 16'h0034, "address past the generator counters");
     expect_error(1'b0, BLK_SERVO_BASE + 16'h00FC, "hole in the servo block");
     expect_error(1'b0, 16'h4C00, "address past the generator block");
     wr(BLK_SERVO_BASE + REG_SERVO_CTRL, REG_SERVO_CTRL_RESET, err);

@@ -61,11 +61,24 @@ module tb;
   logic [79:0] got_origin;
   int frames = 0;
   int syncs = 0;
+  int follow_ups = 0;
+  int two_step_syncs = 0;
   int announces = 0;
   int late = 0;
+  int sync_events = 0;
+  int follow_up_events = 0;
   int sync_seq_seen[$];
   int announce_seq_seen[$];
   logic [NUM_GMII-1:0] master_seen;
+  bit two_step_now = 1'b0;  // accepted modes of a Sync, as for the groups in run()
+  bit two_step_before = 1'b0;
+  bit mode_of_seq[int];
+
+  // The Sync whose Follow_Up must come next, if any
+  bit owed = 1'b0;
+  int owed_seq;
+  int owed_group;
+  logic [79:0] owed_origin;
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
@@ -80,24 +93,43 @@ module tb;
     for (int index = 0; index < count; index++) frame[at+index] = value[(count-1-index)*8+:8];
   endfunction
 
-  // The frame the layout of the specification gives.
-  function automatic bytes_t expected(bit announce, int seq, int group, logic [79:0] origin);
+  typedef enum {
+    KIND_SYNC,
+    KIND_FOLLOW_UP,
+    KIND_ANNOUNCE
+  } kind_e;
+
+  // The frame the layout of the specification gives. The origin is the originTimestamp of a Sync
+  // or Announce and the preciseOriginTimestamp of a Follow_Up.
+  function automatic bytes_t expected(kind_e kind, bit two_step, int seq, int group,
+                                      logic [79:0] origin);
     bytes_t frame;
+    bit announce;
     int length;
+    announce = kind == KIND_ANNOUNCE;
     length = announce ? 78 : 58;
     for (int index = 0; index < length; index++) frame.push_back(0);
     put(frame, 0, 80'(cfg.dst_mac), 6);
     put(frame, 6, 80'(cfg.src_mac), 6);
     put(frame, 12, 80'h88F7, 2);
-    frame[14] = {cfg.transport_specific, announce ? 4'hB : 4'h0};
+    case (kind)
+      KIND_SYNC: frame[14] = {cfg.transport_specific, 4'h0};
+      KIND_FOLLOW_UP: frame[14] = {cfg.transport_specific, 4'h8};
+      default: frame[14] = {cfg.transport_specific, 4'hB};
+    endcase
     frame[15] = 8'h02;
     put(frame, 16, announce ? 80'd64 : 80'd44, 2);
     frame[18] = cfg.domain;
-    put(frame, 20, announce ? 80'(cfg.announce_flags) : 80'd0, 2);
+    if (announce) put(frame, 20, 80'(cfg.announce_flags), 2);
+    else if (kind == KIND_SYNC && two_step) put(frame, 20, 80'h0200, 2);
     put(frame, 34, 80'(ClockId), 8);
     put(frame, 42, 80'(group + 1), 2);
     put(frame, 44, 80'(seq), 2);
-    frame[46] = announce ? 8'h05 : 8'h00;
+    case (kind)
+      KIND_SYNC: frame[46] = 8'h00;
+      KIND_FOLLOW_UP: frame[46] = 8'h02;
+      default: frame[46] = 8'h05;
+    endcase
     frame[47] = announce ? cfg.announce_log_interval : cfg.sync_log_interval;
     put(frame, 48, origin, 10);
     if (announce) begin
@@ -150,23 +182,72 @@ module tb;
       if (gen.word.eof) judge();
     end
     if (rst_n && evt.late) late++;
+    if (rst_n && evt.sync_sent) sync_events++;
+    if (rst_n && evt.follow_up_sent) follow_up_events++;
   end
 
   task automatic judge();
+    kind_e kind;
     bit announce;
+    bit two_step;
     int seq;
     int group;
     bytes_t want;
+    logic [79:0] origin;
     frames++;
-    announce = got.size() > 14 && got[14][3:0] == 4'hB;
+    case (got.size() > 14 ? got[14][3:0] : 4'hF)
+      4'h0: kind = KIND_SYNC;
+      4'h8: kind = KIND_FOLLOW_UP;
+      4'hB: kind = KIND_ANNOUNCE;
+      default: begin
+        check(0, $sformatf("messageType of %p", got));
+        return;
+      end
+    endcase
+    announce = kind == KIND_ANNOUNCE;
     seq = got.size() > 45 ? {got[44], got[45]} : -1;
     group = dest_group(got_dest);
     check(group >= 0, $sformatf("destination %0d names a group", got_dest));
     check(group_master(group, master_seen), $sformatf("group %0d has a MASTER port", group));
-    want = expected(announce, seq, group, got_origin);
-    check(got == want, $sformatf("%s seq %0d group %0d bytes\n got  %p\n want %p",
-                                 announce ? "Announce" : "Sync", seq, group, got, want));
-    if (announce) begin
+
+    // A two-step Sync is followed at once by its Follow_Up, which has the Sync's group,
+    // sequenceId and origin.
+    origin = got_origin;
+    two_step = 1'b0;
+    if (owed) begin
+      check(kind == KIND_FOLLOW_UP && group == owed_group && seq == owed_seq, $sformatf(
+            "frame after the two-step Sync seq %0d group %0d is type %0d seq %0d group %0d",
+            owed_seq, owed_group, kind, seq, group));
+      origin = owed_origin;
+      owed = 1'b0;
+    end else begin
+      check(kind != KIND_FOLLOW_UP, $sformatf("Follow_Up seq %0d group %0d after no Sync", seq,
+                                              group));
+    end
+    if (kind == KIND_SYNC) begin
+      two_step = got.size() > 20 && got[20] == 8'h02;
+      check(two_step == two_step_now || two_step == two_step_before, $sformatf(
+            "Sync seq %0d twoStep %0d, setting %0d", seq, two_step, two_step_now));
+      if (mode_of_seq.exists(seq)) begin
+        check(mode_of_seq[seq] == two_step, $sformatf(
+              "copies of Sync seq %0d differ in twoStep", seq));
+      end
+      mode_of_seq[seq] = two_step;
+      if (two_step) begin
+        owed = 1'b1;
+        owed_seq = seq;
+        owed_group = group;
+        owed_origin = got_origin;
+        two_step_syncs++;
+      end
+    end
+
+    want = expected(kind, two_step, seq, group, origin);
+    check(got == want, $sformatf("%s seq %0d group %0d bytes\n got  %p\n want %p", kind.name(),
+                                 seq, group, got, want));
+    if (kind == KIND_FOLLOW_UP) begin
+      follow_ups++;
+    end else if (announce) begin
       announces++;
       if (announce_seq_seen.size() == 0 || announce_seq_seen[$] != seq) begin
         announce_seq_seen.push_back(seq);
@@ -193,6 +274,20 @@ module tb;
     master_seen = master | ports;
     master = ports;
     repeat (cycles) @(negedge clk);
+  endtask
+
+  // The setting of a Sync already started may be either until the next change.
+  task automatic set_mode(bit two_step);
+    two_step_before = two_step_now;
+    two_step_now = two_step;
+    cfg.two_step = two_step;
+  endtask
+
+  // Stops the generator until the message under way has left and the timers have run out, so
+  // that a period written now applies from the first message after the restart.
+  task automatic quiet();
+    cfg.enable = 1'b0;
+    repeat (SyncPeriod + 400) @(negedge clk);
   endtask
 
   initial begin
@@ -224,30 +319,83 @@ module tb;
     run(5 * SyncPeriod, 6'b00_0000);
     check(frames == 0, "no frame without a MASTER port");
 
-    // Every group combination, with backpressure.
+    // Every group combination, with backpressure, one-step and two-step in turn.
     ready_percent = 70;
     for (int combo = 1; combo < 16; combo++) begin
       int count_start;
+      int follow_up_start;
       logic [NUM_GMII-1:0] ports;
       ports = {combo[3], combo[2], 1'b0, combo[1], combo[0], 1'b0};
+      set_mode(combo[0] ^ combo[2]);
       count_start = syncs;
+      follow_up_start = follow_ups;
       run(6 * SyncPeriod, ports);
       check(syncs - count_start >= 5 * $countones(combo) && syncs - count_start <= 7 * $countones(combo),
             $sformatf("%0d Syncs for groups %b in six periods", syncs - count_start, combo));
+      if (two_step_now == two_step_before) begin
+        check(two_step_now ? (follow_ups - follow_up_start >= 5 * $countones(combo))
+              : (follow_ups == follow_up_start), $sformatf(
+              "%0d Follow_Ups for groups %b in six periods, two-step %0d",
+              follow_ups - follow_up_start, combo, two_step_now));
+      end
     end
 
-    // A stalled mux skips messages instead of queueing them.
+    // A stalled mux skips messages instead of queueing them, also in the middle of a pair.
+    set_mode(1'b1);
     ready_percent = 0;
     run(3 * SyncPeriod + 10, 6'b11_1111);
     check(late >= 2, $sformatf("%0d late messages counted", late));
     ready_percent = 100;
     run(4 * SyncPeriod, 6'b11_1111);
+    ready_percent = 60;
+    run(6 * SyncPeriod, 6'b11_1111);
 
+    // Four groups take 36 cycles one-step and 72 two-step, so a period of 60 makes every second
+    // two-step Sync late and no one-step Sync.
+    quiet();
+    cfg.announce_period = 0;
+    cfg.sync_period = 60;
+    set_mode(1'b0);
+    ready_percent = 100;
+    cfg.enable = 1'b1;
+    begin
+      int late_start;
+      int sync_start;
+      late_start = late;
+      sync_start = syncs;
+      run(60 * 20, 6'b11_1111);
+      check(late == late_start, $sformatf("%0d late one-step Syncs at a period of 60",
+                                          late - late_start));
+      check(syncs - sync_start >= 4 * 19, $sformatf("%0d one-step Syncs in 20 periods of 60",
+                                                    syncs - sync_start));
+      quiet();
+      set_mode(1'b1);
+      cfg.enable = 1'b1;
+      late_start = late;
+      sync_start = syncs;
+      run(60 * 20, 6'b11_1111);
+      check(late - late_start >= 8 && late - late_start <= 11, $sformatf(
+            "%0d late two-step Syncs in 20 periods of 60", late - late_start));
+      check(syncs - sync_start >= 4 * 9 && syncs - sync_start <= 4 * 11, $sformatf(
+            "%0d two-step Syncs in 20 periods of 60", syncs - sync_start));
+    end
+    quiet();
+
+    check(!owed, "the last two-step Sync got its Follow_Up");
+    check(syncs == sync_events, $sformatf("%0d Syncs taken, %0d sync_sent events", syncs,
+                                          sync_events));
+    check(follow_ups == follow_up_events, $sformatf(
+          "%0d Follow_Ups taken, %0d follow_up_sent events", follow_ups, follow_up_events));
+    check(follow_ups == two_step_syncs, $sformatf("%0d Follow_Ups for %0d two-step Syncs",
+                                                  follow_ups, two_step_syncs));
+    check(two_step_syncs > 100 && syncs - two_step_syncs > 100, $sformatf(
+          "%0d two-step and %0d one-step Syncs", two_step_syncs, syncs - two_step_syncs));
     check_seq("Sync", sync_seq_seen);
     check_seq("Announce", announce_seq_seen);
     check(sync_seq_seen.size() > 50, $sformatf("%0d Sync events", sync_seq_seen.size()));
     check(announces > 0, $sformatf("%0d Announces sent", announces));
-    $display("%0d frames, %0d Syncs, %0d Announces, %0d late", frames, syncs, announces, late);
+    $display("%0d frames, %0d Syncs (%0d two-step), %0d Follow_Ups, %0d Announces, %0d late",
+             frames, syncs, two_step_syncs, follow_ups, announces, late);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
