@@ -173,7 +173,7 @@ A good interlink frame from a unicast source learns its source for the interlink
    * - 8 to 13
      - port ``host_dest - 8`` unchanged, if that port is enabled
    * - 8 to 13, generator frame
-     - port ``host_dest - 8`` in class ``QC_LINKLOCAL``, no table request; with ``FMT_TAG_ADD`` and the node's next sequence number when the port is a ring port whose active mode is not PRP; ``ptp_event`` set for Pdelay_Req and Pdelay_Resp
+     - port ``host_dest - 8`` in class ``QC_LINKLOCAL``, no table request; with ``FMT_TAG_ADD`` and the node's next sequence number when the port is a ring port whose active mode is not PRP; ``ptp_event`` set for Pdelay_Req, Pdelay_Resp and Sync (one- or two-step)
    * - any other
      - nothing, counts ``err_rx``
 
@@ -266,7 +266,7 @@ Egress actions
      - ``FMT_TAG_ADD`` or ``FMT_RCT2TAG`` to the ring, ``FMT_ASIS`` or ``FMT_RCT_DEL`` to the host
      - end record length
 
-A job carries three formats: ``fmt_gmii`` for ring ports, ``fmt_link`` for interlinks and ``fmt_host``. Priority is the VLAN PCP, or the ingress port's default priority for untagged frames. ``ptp_event`` is set on GMII copies of a one-step Sync and of a converted Sync, and ``ptp_convert`` on GMII copies of a converted Sync. An inserted tag's path is the egress port's network identifier and its ring side (0 on A), unless ``path_fixed`` gives the path of an HSR-PRP interlink. An appended trailer's LAN is the egress port's ``lan``. ``seq`` is the node's number when ``node_seq`` is set, and otherwise the number of the frame's tag or trailer.
+A job carries three formats: ``fmt_gmii`` for ring ports, ``fmt_link`` for interlinks and ``fmt_host``. Priority is the VLAN PCP, or the ingress port's default priority for untagged frames. ``ptp_event`` is set on GMII copies of a one-step Sync, of a generator Sync (one- or two-step) and of a converted Sync, and ``ptp_convert`` on GMII copies of a converted Sync. An inserted tag's path is the egress port's network identifier and its ring side (0 on A), unless ``path_fixed`` gives the path of an HSR-PRP interlink. An appended trailer's LAN is the egress port's ``lan``. ``seq`` is the node's number when ``node_seq`` is set, and otherwise the number of the frame's tag or trailer.
 
 Credits, grants and copies
 --------------------------

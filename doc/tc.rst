@@ -31,7 +31,7 @@ Ports
 Rewrite
 -------
 
-The rewriter acts only when ``act.ptp_event`` is set on the sof word and the frame turns out to be PTP. It finds the PTP header after the addresses, an optional VLAN tag and an optional HSR tag, and checks EtherType 0x88F7:
+The rewriter acts only when ``act.ptp_event`` is set on the sof word and the frame turns out to be PTP. It does not read the twoStep flag, so a generator's two-step Sync, which forwarding marks with ``ptp_event``, is completed like a one-step Sync and keeps its flag. It finds the PTP header after the addresses, an optional VLAN tag and an optional HSR tag, and checks EtherType 0x88F7:
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +66,7 @@ The words that hold the correctionField are taken into a two-word hold register 
 
   correctionField + (egress SFD - ``meta0.rx_res``) + link delay + Follow_Up correction
 
-in units of ns x 2^16. The residence time is the difference of the two 48-bit counter values taken modulo 2^48, so a wrap of the counter in between is harmless. The link delay (signed, from ``cfg.tport``) is added only to a Sync that came in on a GMII port. A Pdelay_Resp, or a Sync whose ``act.ingress`` is not a GMII port (the generator's), takes the time since its ``rx_res`` alone, which is the turnaround time or the time from generation to the wire. A generating unit therefore writes its reference time into ``meta0.rx_res`` with ``rx_valid`` set.
+in units of ns x 2^16. The residence time is the difference of the two 48-bit counter values taken modulo 2^48, so a wrap of the counter in between is harmless. The link delay (signed, from ``cfg.tport``) is added only to a Sync that came in on a GMII port. A Pdelay_Resp, or a Sync whose ``act.ingress`` is not a GMII port (the generator's, one- or two-step), takes the time since its ``rx_res`` alone, which is the turnaround time or the time from generation to the wire. A generating unit therefore writes its reference time into ``meta0.rx_res`` with ``rx_valid`` set.
 
 The arithmetic adds no rounding. The error of the correction is that of the two timestamps.
 

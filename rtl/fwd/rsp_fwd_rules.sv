@@ -132,10 +132,12 @@ module rsp_fwd_rules
     frame_next.ptp_event = rec.hdr.ptp && rec.hdr.ptp_msg == PTP_SYNC && !rec.hdr.ptp_two_step;
     frame_next.gen = rec.hdr.gen && port == port_t'(HOST_PORT);
     frame_next.link_local = peer_delay;
-    // The rewriter completes a generated Pdelay_Resp and reports the
-    // egress time of a generated Pdelay_Req.
+    // The rewriter completes a generated Pdelay_Resp and every generated
+    // Sync, also a two-step one, and reports the egress time of a generated
+    // Pdelay_Req.
     if (frame_next.gen && rec.hdr.ptp && (rec.hdr.ptp_msg == PTP_PDELAY_REQ ||
-                                          rec.hdr.ptp_msg == PTP_PDELAY_RESP)) begin
+                                          rec.hdr.ptp_msg == PTP_PDELAY_RESP ||
+                                          rec.hdr.ptp_msg == PTP_SYNC)) begin
       frame_next.ptp_event = 1'b1;
     end
     frame_next.hold_sync = rec.hdr.ptp && rec.hdr.ptp_msg == PTP_SYNC && rec.hdr.ptp_two_step
