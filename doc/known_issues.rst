@@ -13,8 +13,6 @@ Features not built yet
      - State
    * - QuadBox forwarding rules
      - Ring ports of a QuadBox act as in HSR node mode and its interlinks drop every frame. The rules are fixed in the interface specification.
-   * - two-step generation
-     - The generator sends one-step Syncs only. A Sync with a Follow_Up from this node is not built.
    * - DR7 with a RedBox grandmaster, R6 from an interlink
      - The RedBox modes are built, but no test yet has a RedBox become grandmaster with a slave behind its interlink, or loses a Follow_Up of a Sync that came from an interlink. The reference model does not hold interlink Syncs.
    * - supervision frame reception

@@ -457,6 +457,14 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 1
      - A node with no Announce heard becomes grandmaster on all six ports, and its host then sends 40 frames of 1,518 bytes to both pairs as fast as it is let. Every Sync and Announce must still leave every port with the same consecutive sequenceIds, ``GEN_LATE`` must stay zero, every host frame must leave, and a Sync on a ring port may leave at most one maximum-size local frame (12,384 ns) plus 1 µs after its copy on the idle interlink of its pair. tshark checks the PTP fields and tags.
      - DR8
+   * - ``gen_two_step_smoke``
+     - 1
+     - A node with no Announce heard becomes grandmaster on all six ports, with pair 0 an HSR-SAN RedBox and pair 1 an HSR-PRP RedBox. It sends one-step Syncs for 60 µs and two-step Syncs for 120 µs after ``GEN_CTRL.TWO_STEP`` is set. On every port each Sync and Follow_Up must match the generator description in the port's format byte for byte, a two-step Sync must be followed by its Follow_Up before the next Sync, the Follow_Up must carry the next HSR sequence number on a ring port, and origin plus the corrections must lie within -2.25 ns to +1.25 ns of the PTP time of the Sync's SFD, which the test takes from the time since core reset. ``GEN_FOLLOW_UP_SENT`` must follow ``GEN_SYNC_SENT`` and ``GEN_LATE`` must stay zero.
+     - DR7, two-step generation
+   * - ``gen_two_step_slave``
+     - 4
+     - Both pairs cabled as a ring of four with peer delay on every ring port. Node 0 (priority1 90) has its PTP time set to 1,000 s and sends two-step Syncs, and the servos of the other nodes follow the best-master unit. Each other node must have two slave ports, step once, lose no Follow_Up, combine pairs and hold its PTP time within 10 ns of node 0's at four snapshots.
+     - two-step master, slave servo
 
 Results
 ~~~~~~~

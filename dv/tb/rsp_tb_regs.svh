@@ -251,8 +251,10 @@ localparam bit [15:0] REG_GEN_TIME_SOURCE = 16'h4A20;
 localparam bit [15:0] REG_GEN_SYNC_SENT = 16'h4A24;
 localparam bit [15:0] REG_GEN_ANNOUNCE_SENT = 16'h4A28;
 localparam bit [15:0] REG_GEN_LATE = 16'h4A2C;
+localparam bit [15:0] REG_GEN_FOLLOW_UP_SENT = 16'h4A30;
 
 localparam bit [31:0] GEN_ENABLE = 32'h0001;
+localparam bit [31:0] GEN_TWO_STEP = 32'h0002;
 localparam int GEN_TRANSPORT_LSB = 4;
 localparam int GEN_SYNC_LOG_LSB = 8;
 localparam int GEN_ANNOUNCE_LOG_LSB = 16;

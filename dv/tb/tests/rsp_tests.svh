@@ -21,6 +21,7 @@
 `include "tests/stepconv_tests.svh"
 `include "tests/clock_tests.svh"
 `include "tests/bmc_tests.svh"
+`include "tests/gen_tests.svh"
 `include "tests/sup_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
@@ -90,6 +91,8 @@ function automatic bit select_test(string name);
     "bmc_ring": rsp_tb_env::budget = 700_000;
     "bmc_storm": rsp_tb_env::budget = 400_000;
     "gen_flood": rsp_tb_env::budget = 300_000;
+    "gen_two_step_smoke": rsp_tb_env::budget = 300_000;
+    "gen_two_step_slave": rsp_tb_env::budget = 600_000;
     "sup_smoke": rsp_tb_env::budget = 400_000;
     "step_ring": rsp_tb_env::budget = 200_000;
     "step_both_copies": rsp_tb_env::budget = 200_000;
@@ -171,6 +174,8 @@ task automatic run_test(string name);
     "bmc_ring": test_bmc_ring();
     "bmc_storm": test_bmc_storm();
     "gen_flood": test_gen_flood();
+    "gen_two_step_smoke": test_gen_two_step_smoke();
+    "gen_two_step_slave": test_gen_two_step_slave();
     "sup_smoke": test_sup_smoke();
     "step_ring": test_step_ring();
     "step_both_copies": test_step_both_copies();
