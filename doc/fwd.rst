@@ -91,7 +91,7 @@ The arbiter serves the lowest-numbered port with a record. Copies of one frame r
 Rules
 -----
 
-The frame kind is fixed at the header record from the ingress role and the mode of the frame's set. Ring ports of QuadBox pairs follow the HSR node column for now. Interlinks drop every frame unless their set is in a RedBox mode.
+The frame kind is fixed at the header record from the ingress role and the mode of the frame's set. Ring ports of QuadBox pairs take the kinds of HSR node mode and add the other ring's ports as destinations (table below). Interlinks drop every frame unless their set is in a RedBox mode.
 
 .. list-table:: HSR node, ring port A or B
    :header-rows: 1
@@ -114,6 +114,24 @@ The other ring port is a candidate unless the destination is the node address or
 A two-step Sync is never cut through, so it has no header-time job. Its good end record is handed to the step converter (see Held Syncs below).
 
 A tagged frame that was not cut through (cut-through off in its set, or the other port disabled at its header) has all its candidates decided at the end record.
+
+.. list-table:: QuadBox, ring port of either pair
+   :header-rows: 1
+
+   * - Frame
+     - Header record
+     - Good end record
+   * - tagged, source is the node address
+     - nothing
+     - nothing, counts ``own_rx``
+   * - tagged
+     - ``DUP_HDR`` to the other ring port and the ports of the other ring (``cross``) when the set allows cut-through and one of them is a destination
+     - ``DUP_END`` as in HSR node mode, with the ports of the other ring added to the deferred candidates when the frame was not cut through
+   * - untagged
+     - nothing
+     - host only, no table request
+
+A port of the other ring is in ``cross`` while its active set is enabled and in QuadBox mode, and only for a frame whose own set is in QuadBox mode. ``ring_fwd`` gates it like the other ring port, so a unicast for the node address and PTP messages other than Sync and Announce stay in their ring. Copies into the other ring are ``FMT_ASIS`` like those into the same ring, so the tag leaves as it came in. Both ports of the other ring count towards ``unique_rx`` and ``dup_rx``, together with the host. The domain of a QuadBox frame is 0 and its epoch is that of its set, which the register block keeps equal to the epoch of domain 0.
 
 .. list-table:: PRP node, LAN port A or B
    :header-rows: 1
@@ -177,7 +195,7 @@ A good interlink frame from a unicast source learns its source for the interlink
    * - any other
      - nothing, counts ``err_rx``
 
-The mode of a host frame's pair, its domain and its epoch are read from the active set of port 0 (pair 0) or port 2 (pair 1) at the end record. A generator frame is a port 6 frame with ``hdr_rec_t.gen`` set. Peer delay frames are link-local, so they never enter the duplicate table: a generated one is queued without a request, and a received tagged Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up makes no end-time request either (it may still go to the host when ``ptp_to_host`` is set).
+The mode of a host frame's pair, its domain and its epoch are read from the active set of port 0 (pair 0) or port 2 (pair 1) at the end record. A QuadBox pair registers in domain 0, and port 2 of a QuadBox carries the epoch of domain 0. A host frame for a QuadBox pair goes to that pair only, as in HSR node mode. A generator frame is a port 6 frame with ``hdr_rec_t.gen`` set. Peer delay frames are link-local, so they never enter the duplicate table: a generated one is queued without a request, and a received tagged Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up makes no end-time request either (it may still go to the host when ``ptp_to_host`` is set).
 
 Table requests
 --------------
@@ -193,7 +211,7 @@ Table requests
    * - ``DUP_HDR``
      - cut-through ring frame, when a candidate has credit
      - source, HSR sequence number, PTP flag, HSR path (PTP only)
-     - credited cut-through ports
+     - credited cut-through ports (the other ring port, and in a QuadBox the ports of the other ring)
      - none
    * - ``DUP_END``
      - good tagged ring frame, good PRP frame with a trailer for the host, good RedBox interlink frame for the ring
@@ -277,9 +295,13 @@ The request is held with its reservation fixed until the table takes it, so the 
 
 When a decision reaches the head of the context FIFO with its response, the sequencer enqueues the granted ports (the response's grant within the reserved ports, or all reserved ports without a request) lowest port first, one per cycle. Refused ports are returned with ``unrsv`` in the next cycle. A reservation and a return never share a cycle, so the issue stage waits one cycle when they would. After the last enqueue ``copy_o`` reports the count (``add``), with ``done`` for the end-time decision. A header-time decision that queued nothing reports nothing. A frame that was not admitted gets no decision and no ``copy_o``, and every admitted frame gets exactly one ``done``.
 
-An end-time response can defer candidates that another copy of the frame still holds provisional. The sequencer queues the granted ports and returns the refused ones, but keeps the deferred ports reserved and parks the decision in a free slot instead of closing it, so ``done`` and the fall of ``inflight`` wait. Every later end-time response of a record (END, UNDO or REG) wakes all parked decisions. A woken decision goes back to the issue stage ahead of the next record's job as ``DUP_END`` with only its deferred ports as candidates, no ``confirm`` and no arrival port, and with its reservation already held. Its response is applied like any other: granted ports are queued, ports that are firm by now are returned, and ports still provisional park the decision again. Because responses come in request order, a response that wakes a decision was made after the request it waited for, so the retry sees that request's effect. A decision that finds all four slots taken returns its deferred ports and closes, which loses those copies. With the rules built now no port is a candidate of copies from two ingress ports, so parking never happens in a switch of this tree.
+An end-time response can defer candidates that another copy of the frame still holds provisional. The sequencer queues the granted ports and returns the refused ones, but keeps the deferred ports reserved and parks the decision in a free slot instead of closing it, so ``done`` and the fall of ``inflight`` wait. Every later end-time response of a record (END, UNDO or REG) wakes all parked decisions. A woken decision goes back to the issue stage ahead of the next record's job as ``DUP_END`` with only its deferred ports as candidates, no ``confirm`` and no arrival port, and with its reservation already held. Its response is applied like any other: granted ports are queued, ports that are firm by now are returned, and ports still provisional park the decision again. Because responses come in request order, a response that wakes a decision was made after the request it waited for, so the retry sees that request's effect. A decision that finds all four slots taken returns its deferred ports and closes, which loses those copies.
 
-The grants and defers of a header-time request are written back per port when the sequencer takes its response. An end-time job of the same frame waits in the issue stage until then. This only happens when the end record follows its header within the table latency, which a GMII frame long enough to be cut through never does.
+Parking happens only in a QuadBox, where the ports of the other ring are candidates of the copies from both ports of a ring. A decision parks only when its copy's header came after that of the copy holding the port and its end came first. Copies of one frame have the same length, so both started within the clock drift of a frame time plus a few cycles of record order, and both end within a few tens of nanoseconds. A port therefore has at most one parked decision, which is woken by the end of the holding copy before the port can end another frame, and the port of the holding copy has none. At most three decisions of the four ring ports park at once, so four slots are enough for the rules built now.
+
+A parked decision is counted when it is finally decided. At its first response it counts ``unique_rx`` only when a counted port was already granted. Otherwise it keeps the counted ports in its slot (``count``) and its last retry counts ``unique_rx`` or ``dup_rx``. A decision that finds no slot counts at once.
+
+The grants and defers of a header-time request are written back per port when the sequencer takes its response. The issue stage also keeps the header-time reservation of each port. The end-time job of a cut-through frame takes from them whether a counted port was granted (``hdr_unique``) or had credit (``hdr_credit``) at the header, because in a QuadBox the copies into the other ring are granted there. An end-time job of the same frame waits in the issue stage until then. This only happens when the end record follows its header within the table latency, which a GMII frame long enough to be cut through never does.
 
 Events
 ------
@@ -290,9 +312,9 @@ Events
    * - Event
      - Counted for the ingress port when
    * - ``unique_rx``
-     - a copy was queued for a counted port (the host, the interlink from a RedBox ring port, every port from an interlink)
+     - a copy was queued for a counted port (the host, the interlink from a RedBox ring port, the ports of the other ring from a QuadBox ring port, every port from an interlink), at the header or the end
    * - ``dup_rx``
-     - a counted port had credit, the table was asked, and no counted port was granted
+     - a counted port had credit at the header or the end, the table was asked, and no counted port was granted
    * - ``wrong_lan``
      - a PRP trailer names the other LAN
    * - ``err_rx``
@@ -307,7 +329,9 @@ Events
 Timing
 ------
 
-The figures of this section were measured before the proxy lookup was added, which puts two more cycles between the arbiter and the rule evaluation of every record. Then a decision without a table request reached the enqueue port five cycles after its record was taken, and with the duplicate table of the design the cut-through copy of a ring frame was queued 9 cycles after its header record was taken on an idle switch. In the scratch runs below, whose bursts are heavier than line rate, it took at most 29 cycles. Synthesis of the unit alone at the ASAP7 slow corner gives about 10,300 cells with 2,956 registers and meets the 2.5 ns clock, with about 1 ns to spare for a speed build. The longest path runs from the record FIFO through the rule evaluation into the issue stage. That synthesis run predates the proxy table, the parking slots and the lookup fields of the request contexts (the last two add about 1,730 registers, 73 bits in each of the 16 contexts and four slots of 139 bits). The unit has not been synthesized alone again since.
+The figures of this section were measured before the proxy lookup was added, which puts two more cycles between the arbiter and the rule evaluation of every record. Then a decision without a table request reached the enqueue port five cycles after its record was taken, and with the duplicate table of the design the cut-through copy of a ring frame was queued 9 cycles after its header record was taken on an idle switch. In the scratch runs below, whose bursts are heavier than line rate, it took at most 29 cycles. Synthesis of the unit alone at the ASAP7 slow corner gives about 10,300 cells with 2,956 registers and meets the 2.5 ns clock, with about 1 ns to spare for a speed build. The longest path runs from the record FIFO through the rule evaluation into the issue stage. That synthesis run predates the proxy table, the parking slots and the lookup fields of the request contexts (the last two add about 1,730 registers, 73 bits in each of the 16 contexts and four slots of 139 bits). The unit has not been synthesized alone again since, nor after the QuadBox rules, which add the other ring's candidates to the rule evaluation, a 7-bit header-time reservation per port to the issue stage and two bits to each request context.
+
+A header-time decision of a QuadBox frame queues up to three cut-through copies, one per cycle, so the last is queued two cycles after the first. ``quadbox_smoke`` measured 504 ns SFD to SFD from port 0 to ports 1 and 2 and 512 ns to port 3 for a 1,486-byte frame on an idle switch, against the 1 µs bound.
 
 Decisions where the specification is silent
 -------------------------------------------
@@ -321,13 +345,13 @@ Decisions where the specification is silent
 Known issues
 ------------
 
-- QuadBox rules are not built. Its ring ports behave as in HSR node mode.
+- The ingress port becomes firm only at a good end. In a QuadBox whose other ring is shorter than a frame, a copy that comes back round it while the first copy is still being received is cut through to the first copy's port.
 - The latency figures have not been measured again with the proxy lookup.
 
 Verification
 ------------
 
-The committed tests of forwarding are the top-level tests. While building the unit we ran a scratch testbench with behavioural stand-ins for the duplicate table and the queues. It drives random records on all seven ports, including copies of one frame on both ring ports, third copies, errored and non-admitted frames, PTP messages, short gaps between header and end, and a next header offered before the end record is taken. An independent reference of the rules predicts every table request, reservation, return, enqueue, copy count and event count. With fixed credits (all given, or ports without credit) the comparison is exact. With random credits only the allowed egress ports, ``done`` per frame and the event counts that do not depend on credit are checked. The same testbench also ran with the design's duplicate table (``rsp_dupdisc``), and with the duplicate table and queues (``rsp_queue``) together, where no reserved copy was dropped at enqueue. Runs used Verilator and the simulator, with random initial register values in the simulator, and the assertions of ``rsp_fwd_chk`` were on throughout.
+The committed tests of forwarding are the top-level tests and the two unit testbenches below. While building the unit we ran a scratch testbench with behavioural stand-ins for the duplicate table and the queues. It drives random records on all seven ports, including copies of one frame on both ring ports, third copies, errored and non-admitted frames, PTP messages, short gaps between header and end, and a next header offered before the end record is taken. An independent reference of the rules predicts every table request, reservation, return, enqueue, copy count and event count. With fixed credits (all given, or ports without credit) the comparison is exact. With random credits only the allowed egress ports, ``done`` per frame and the event counts that do not depend on credit are checked. The same testbench also ran with the design's duplicate table (``rsp_dupdisc``), and with the duplicate table and queues (``rsp_queue``) together, where no reserved copy was dropped at enqueue. Runs used Verilator and the simulator, with random initial register values in the simulator, and the assertions of ``rsp_fwd_chk`` were on throughout.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +373,41 @@ The committed tests of forwarding are the top-level tests. While building the un
    * - 19 one-line faults put in the RTL by hand
      - 16 caught at once; the arbiter's record order, the ``drop_credit`` count and the trailer LAN survived until the stimulus was widened, and all 19 are caught now
 
-A directed testbench in ``dv/unit/fwd_park`` drives records into the unit and answers its requests from a script, since the table of the design never defers at an end with the rules built now. It checks a decision parked by a good end and granted after the other copy's UNDO (``undo_wakes``), one woken by an unrelated end, parked again, and closed with its reservation returned after the other copy's good END (``wait_again``), and five decisions waiting at once, of which one finds no slot (``slots_full``). The bound checker runs in it, and it passes in the simulator and in Verilator (``--binary --timing --assert``).
+A directed testbench in ``dv/unit/fwd_park`` drives records into the unit and answers its requests from a script, so that waits can be placed at will. It checks a decision parked by a good end and granted after the other copy's UNDO (``undo_wakes``), one woken by an unrelated end, parked again, and closed with its reservation returned after the other copy's good END (``wait_again``), and five decisions waiting at once, of which one finds no slot (``slots_full``). The bound checker runs in it, and it passes in the simulator and in Verilator (``--binary --timing --assert``).
 The RedBox rules were added later and are not in the scratch testbench. They are covered by the top-level test ``redbox_smoke`` on one switch, which plays the ring, the SAN and the PRP LAN from the PHY models and compares every frame that leaves a port with bytes it builds itself from the frame formats of the interface specification. In HSR-SAN mode on pair 0 it sends a SAN unicast, a SAN group frame and a SAN frame for the node on the interlink, a ring unicast to the learned proxy node from both sides, a ring frame from the proxy node and a ring group frame from both sides, and a short host frame. It checks the sequence numbers and paths of the inserted tags, the interlink and host copies, originator removal, ``UNIQUE``, ``DUPLICATE`` and ``OWN``, and the proxy entry and learn counters over APB. A commit back to HSR node mode must then remove the entry, and a frame from the former proxy must cross the ring. In HSR-PRP mode on pair 1 (LAN B, network 3) it checks a trailer's number kept in the tag with path 0x7, the node's number for a frame without a trailer, ``WRONG_LAN``, a ring frame leaving the interlink with a LAN B trailer, a ring frame of network 3 kept off the interlink, and a short host frame padded before its tag and its trailer. Six one-line faults put into a copy of ``rsp_fwd_rules.sv`` (proxy originator, proxy sole destination, the network check, interlink counting, a sequence number taken by a frame for the node, host frames to the interlink) all fail the test.
+
+The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which connects the unit to the duplicate table of the design and drives header and end records on all four ring ports and the host port. The expected destinations of a first copy are computed in the testbench from the table of the interface specification, section Forwarding in QuadBox mode, and the expectations of later copies follow its duplicate-table rules step by step. Every test resets the unit and the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``candidates``
+     - eleven frame kinds (group, unicast, for the node, own, untagged group and unicast, Sync, Announce, Follow_Up, Pdelay_Req, supervision) from each ring port: destinations at the header and at the end, one copy per port, cut-through actions, ``ptp_event`` on Sync copies, the host format, ``unique_rx``, ``own_rx`` and ``sup_rx``
+   * - ``other_ring_mode``
+     - the other ring in HSR node mode, a disabled port of the other ring, a disabled port of the same ring, and a frame under an HSR node set on port 2
+   * - ``store_forward``
+     - without cut-through every copy is stored and decided at the end, and copies coming back on ring 1 are discarded and count ``dup_rx``
+   * - ``corrupt_first``
+     - review case R3: a corrupt first copy from port 0 cut through to ports 2 and 3, and the good copy from port 1 sent to both at its good end as stored copies
+   * - ``copies_meet``
+     - copies from both ring 1 ports that overlap (the later one is cut through to port 0 only) and that do not
+   * - ``return``
+     - a frame coming back round ring 2 on both ports, after and before its first copy ended
+   * - ``wait``
+     - the later copy ends first and parks for ports 2 and 3, then is sent after an errored first copy or dropped after a good one, with its count taken at the last retry
+   * - ``held_sync``
+     - a two-step Sync from port 3 handed over, released and sent converted to ports 0, 1 and 2
+   * - ``host_pair``
+     - host frames for each pair go to that pair only, tagged with the node's numbers and paths, and come back as own
+   * - ``credit``
+     - a port of the other ring without credit counts ``drop_credit``, and a frame whose counted ports all lack credit counts neither ``unique_rx`` nor ``dup_rx``
+   * - ``random``
+     - 400 keys, each with one to four copies on distinct ring ports, headers and ends in random order, one copy in five errored, ports and the host without credit at random, cut-through on or off, group, unicast, node and Sync frames. A model of the port states in the testbench predicts every copy of every key and the ``unique_rx``, ``dup_rx``, ``err_rx`` and ``drop_credit`` counts after each key. When two waiting decisions of one key want the same port at one wake, either may take it, and such a key is checked for its totals per port only.
+
+All eleven pass in the simulator with the checkers of forwarding and the table bound, and in Verilator (``--binary --timing --assert``, random initial state). In ``random`` 383 keys were checked in full, 17 for their totals, and 61 made a decision wait in the simulator, and 386, 14 and 52 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. Faults put into copies of the unit are all caught: no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
+
+At the top level ``quadbox_smoke`` runs one switch with every GMII port in QuadBox mode and compares every frame that leaves a port with bytes it builds from the frame formats of the interface specification. It sends a 1,486-byte group frame from ring 1 (the other ring 1 port and both ring 2 ports get it with its tag unchanged, each within 1 µs SFD to SFD, the host once) and its second copy (nowhere), a unicast from port 1 and the same frame back round ring 2 (discarded), a ring 2 frame for the node, an untagged group frame, an own frame, a host frame for pair 1 (ring 2 only, tagged with the node's first number), frames on both interlinks (dropped), a one-step Sync from port 0 (correctionField of each of the three copies within 5 ns of the SFD-to-SFD time plus ``LINK_DELAY``, every other byte unchanged), a two-step Sync with its Follow_Up on port 1 (converted copies to ports 0, 2 and 3, the Follow_Up nowhere) and one supervision round of both pairs (each pair's own frame on its own ring only). It also checks ``UNIQUE``, ``DUPLICATE``, ``OWN``, ``ERRORED``, ``DROP_CREDIT``, ``SUP_SENT0`` and ``SUP_SENT1``. The forwarding unit of the tree before the QuadBox rules fails it at the ring 2 copies, and the supervision generator before QuadBox supervision fails its supervision round.
 
 The checker asserts that no copy goes to its ingress port, no ring copy is queued for a frame received from the node address, every granted port is queued exactly once and no other, no port gets two copies of a frame, reservations are only made with credit and balance to zero when idle, every enqueued copy is counted before ``done``, ``done`` comes once per admitted frame, responses return in tag order, and requests and enqueues hold while they wait.

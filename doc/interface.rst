@@ -358,8 +358,8 @@ Ports A and B of a pair in HSR node mode are ring ports. The interlink of the pa
 
 The duplicate table gives the rules "never twice out one port" and "deliver to the host once":
 
-- The key is the source address and sequence number of the tag. PTP frames use a key of their own that also holds the tag's path identifier.
-- A copy is sent to a port only if no other copy with the same key was sent there, or is being sent there, within the forget time. A copy sent while an earlier copy is still being received is held until its own end and sent only if the earlier copy ended errored. When the held copy ends first, it waits for the end of the earlier copy.
+- The key is the source address and sequence number of the tag. PTP frames use a key of their own that also holds a PTP flag and the tag's path identifier, so they never share an entry with data frames of the same source.
+- A copy is sent to a port only if no other copy with the same key was sent there, or is being sent there, within the forget time. A copy sent while an earlier copy is still being received is held until its own end and sent only if the earlier copy ended errored. When the held copy ends first, it waits for the end of the earlier copy. In a single ring this never happens, because the copies from the two sides never want the same port, but it does in a QuadBox (section Forwarding in QuadBox mode).
 - A copy received good on a port marks that port, so the frame is never sent back to it. PTP Sync and Announce never mark their arrival port, so they travel the ring in both directions as IEC 62439-3 Annex A asks.
 - A copy that ended errored does not count as sent, but a later copy with the same key is held until its own FCS is known. So a corrupt frame never circulates, and a corrupt first copy never blocks the good one.
 - Entries are forgotten after ``FORGET_TIME`` x 2^14 core cycles. An entry of another domain or of an earlier epoch of the domain never discards a frame.
@@ -508,6 +508,71 @@ Clearing
 Access
   ``PROXY_ENTRY_HI``, ``PROXY_ENTRY_LO`` and ``PROXY_ENTRY_AGE`` show entry ``PROXY_INDEX``, sampled two cycles before the access phase of the read. An entry that is not valid reads zero in all three. Software that needs a consistent address reads ``PROXY_ENTRY_HI``, ``PROXY_ENTRY_LO`` and ``PROXY_ENTRY_HI`` again.
 
+Forwarding in QuadBox mode
+--------------------------
+
+A QuadBox joins two HSR rings in one node. Ring 1 is pair 0 (ports 0 and 1) and ring 2 is pair 1 (ports 2 and 3). A port is a QuadBox port when its active mode is QuadBox (``PORT_CTRL.MODE`` 4), and all four ring ports must be given this mode. The interlinks (ports 4 and 5) drop every frame in QuadBox mode, as in HSR node mode. A received frame follows the rules below when the set it started under on its ingress port is in QuadBox mode, and its node address is ``NODE_ADDR`` of that set. For a frame received on one ring, the other ring is the pair of the other two ring ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received on
+     - Frame
+     - Sent to
+   * - ring port
+     - tagged, source is the node address
+     - nowhere (``OWN``)
+   * - ring port
+     - tagged, destination is the node address
+     - host once
+   * - ring port
+     - tagged, group destination
+     - the other port of the same ring, both ports of the other ring, and the host once
+   * - ring port
+     - tagged, other unicast
+     - the other port of the same ring and both ports of the other ring
+   * - ring port
+     - untagged, for this node or a group address
+     - host, no duplicate check
+   * - ring port
+     - untagged, other unicast
+     - nowhere
+   * - host, TDEST = pair
+     - any
+     - both ring ports of that pair, tagged as in HSR node mode with the node's next sequence number, never the other ring
+   * - host, TDEST 8 to 13
+     - any
+     - as in HSR node mode
+
+The rules of the table are applied as follows:
+
+- The other port of the same ring is a destination while it is enabled in its active set. A port of the other ring is a destination only while it is enabled and its own active mode is QuadBox, so a reconfiguration that is only half done never sends frames into a ring that is not part of the QuadBox. Destinations are taken at the time of the decision, which is the header for a cut-through frame.
+- A copy into the other ring leaves with its HSR tag exactly as received, with the same path identifier, sequence number and LSDU size. Untagged frames never cross to the other ring.
+- Every ring-to-ring copy, into the same ring or into the other one, leaves by cut-through when ``CUT_THROUGH`` is set in the ingress port's set, and is decided at the header. Otherwise all its destinations are decided at the good end. Copies into the other ring are ring traffic, and the ring-to-ring latency target applies to them. A destination without queue credit at the header is dropped for that frame and counts ``DROP_CREDIT``. It is not asked for again at the end.
+- A PTP frame goes to ring ports only when it is a Sync or an Announce and its destination is not the node address. It then goes to the same ports as a tagged frame of its destination. Follow_Up and peer delay frames are never forwarded. A PTP frame reaches the host only when ``PTP_TO_HOST`` is set in the ingress port's set. Copies of a one-step Sync to ring ports of either ring have their correctionField updated by the transparent clock with the link delay of the ingress port.
+- A good two-step Sync on a QuadBox port is held by the step converter as on any ring port, and at its release it is decided at its end, with store-and-forward copies to the destinations of the table above, each a converted one-step Sync.
+- Supervision frames received on a QuadBox port are group frames, so they are sent to the other port of the same ring and into the other ring, reach the host by ``SUP_TO_HOST`` and count ``SUPERVISION_RX``.
+- A host frame with ``TDEST`` of a pair is registered in the duplicate table in domain 0 with the epoch of the active set of the pair's port A.
+
+Duplicate table in QuadBox mode
+  All four ring ports are one domain (domain 0) with one epoch. A frame from a QuadBox port uses the key of HSR node mode, the domain 0 and the epoch of its set. Because the tag is kept, every copy of a frame in either ring has the same key, and one entry holds the states of all four ring ports and the host. The duplicate rules of HSR node mode apply to the four ports together:
+
+  - At the header of a cut-through frame, each destination with queue credit is sent the frame when its state is clear, and becomes provisional. A destination that is provisional or sent-errored is held until the frame's own good end. A destination that is firm is not sent.
+  - At a good end the provisional ports of the header become firm, then the ingress port becomes firm (not for Sync and Announce), then the held destinations, the host and, without cut-through, every destination with queue credit are asked for. Each is sent when it is clear or sent-errored and becomes firm. A held destination that is still provisional waits for the end of the copy that holds it. It is sent if that copy ends errored, and dropped if it ends good. A destination without queue credit at the end is dropped and counts ``DROP_CREDIT``.
+  - At an errored end the provisional ports of the header become sent-errored, and nothing is sent to the host.
+
+  So a frame leaves each of the four ports at most once with a good FCS within the forget time (a copy cut through from a corrupt copy leaves with a bad FCS and can be followed by a good one), the host gets it once, and a frame that crossed to the other ring and comes back to the QuadBox round that ring is discarded. A corrupt first copy never blocks the good one. For example, when a corrupt first copy received on port 0 was cut through to ports 2 and 3, the good copy from port 1 is held for ports 2 and 3 at its header and sent to both at its good end.
+
+  The ingress port becomes firm only at the good end. A copy whose header is decided while an earlier copy of its key is still being received can therefore be cut through to the port of that earlier copy. This happens when a frame comes back round the other ring before its first copy has ended, and that port then gets the frame once more. Sync and Announce never mark their ingress port, so one that comes back round the other ring is sent once to the port of the first ring it came in on, and it goes on round that ring to its source, which removes it as its own.
+
+  At most four decisions wait at once, and a fifth is dropped for its waiting ports. A decision waits only when its copy started within a few nanoseconds after the copy that holds it and ended first, so no port has two waiting decisions, and the port of the holding copy has none. In a QuadBox at most three decisions wait at once.
+
+Counters in QuadBox mode
+  A frame received on a QuadBox port counts ``UNIQUE`` when a copy was granted to the host or to a port of the other ring, at its header or at its end. It counts ``DUPLICATE`` when the table was asked, the host or a port of the other ring was a destination with queue credit at the header or the end, and none of them was granted. A decision that waits is counted when its last wait is over. ``OWN`` counts tagged frames whose source is the node address. ``ERRORED`` and ``DROP_CREDIT`` count as on any port, and an errored frame counts neither ``UNIQUE`` nor ``DUPLICATE``.
+
+Commit
+  A commit that changes the QuadBox membership of a port starts an epoch round in both domains (section Configuration and commit). Frames follow the set they started under. A frame received under a set that is not in QuadBox mode follows the rules of that set's mode, and a QuadBox frame is never sent to a port of the other ring whose active mode is not QuadBox.
+
 Peer delay
 ----------
 
@@ -644,7 +709,7 @@ Every pair whose ``SUP_CTRL.ENABLE`` bit is set sends IEC 62439-3 supervision fr
 Schedule
 ~~~~~~~~
 
-One interval timer serves both pairs. It is held at zero while both ``ENABLE`` bits are clear and ticks every ``SUP_INTERVAL`` microseconds after that (0 acts as 1). The value after core reset gives 2 s, the LifeCheckInterval of IEC 62439-3. A microsecond is 400 core cycles, so the first tick comes ``SUP_INTERVAL`` x 400 core cycles after the cycle in which the first bit was set. At a tick every pair with its ``ENABLE`` set and in HSR node, PRP node, HSR-SAN RedBox or HSR-PRP RedBox mode starts a round. A pair in QuadBox mode sends nothing.
+One interval timer serves both pairs. It is held at zero while both ``ENABLE`` bits are clear and ticks every ``SUP_INTERVAL`` microseconds after that (0 acts as 1). The value after core reset gives 2 s, the LifeCheckInterval of IEC 62439-3. A microsecond is 400 core cycles, so the first tick comes ``SUP_INTERVAL`` x 400 core cycles after the cycle in which the first bit was set. At a tick every pair with its ``ENABLE`` set starts a round, whatever its mode.
 
 A round sends the node's own frame first. In both RedBox modes it then reads the 128 proxy node table entries in index order, one per cycle, and sends one proxy frame for every entry that is valid and belongs to the pair when it is read. An entry learned after the read position has passed it is announced in the next round, and an entry removed after it was read is still announced in this round. When both pairs start a round at one tick, pair 0 goes first. A tick that finds the previous round of a pair still waiting or running is dropped for that pair and counts ``SUP_LATE``, so rounds never queue up behind a stalled mux. Clearing an ``ENABLE`` bit drops the pair's waiting tick and ends its round after the frame in progress.
 
@@ -682,7 +747,7 @@ The generator writes 60-byte frames without FCS, multi-byte fields most signific
      - the node's supervision count
    * - 18
      - TLV1 type
-     - 23 (0x17) in HSR node and RedBox modes, 20 (0x14) in PRP node mode
+     - 23 (0x17) in HSR node, RedBox and QuadBox modes, 20 (0x14) in PRP node mode
      - 23 (0x17)
    * - 19
      - TLV1 length
@@ -723,14 +788,14 @@ On the wire the frame gets the format of its pair:
    * - Pair mode
      - Sent on A and B
      - Length without FCS
-   * - HSR node, HSR-SAN RedBox, HSR-PRP RedBox
+   * - HSR node, HSR-SAN RedBox, HSR-PRP RedBox, QuadBox
      - bytes 0 to 11, HSR tag (0x892F, path identifier of the egress port, LSDU size 52, the node's next sequence number), bytes 12 to 59
      - 66
    * - PRP node
      - bytes 0 to 59, PRP trailer (the node's next sequence number, LAN identifier of the egress port, LSDU size 52, 0x88FB)
      - 66
 
-Both copies of one frame carry the same sequence number, which takes one number of the node's sequence counter like every redundant host frame. The frame is registered in the duplicate table like a host frame, so a copy that comes round the ring is removed as the node's own (the source is the node address).
+Both copies of one frame carry the same sequence number, which takes one number of the node's sequence counter like every redundant host frame. The frame is registered in the duplicate table like a host frame, so a copy that comes round the ring is removed as the node's own (the source is the node address). A pair in QuadBox mode sends its own frame on its own ring as an HSR node does, never into the other ring, and sends no proxy frames. Each pair of a QuadBox sends a round of its own, so the node announces itself on both rings.
 
 IEC 62439-3 was not at hand while this section was written, and these choices follow public implementations of it rather than the text. SupPath is 0 and SupVersion is 1. A proxy frame carries the RedBox's own address as its source and in TLV2, and the proxy node's address in TLV1. A RedBox in HSR-PRP mode also sends proxy frames with TLV1 type 23. The RedBox's own frame has no TLV2. Supervision frames are padded to 60 bytes before the tag or trailer.
 
@@ -743,14 +808,6 @@ Counters
 ~~~~~~~~
 
 ``SUP_SENT0`` and ``SUP_SENT1`` count the frames of each pair whose last word the mux has taken from the generator. A frame counted there may still send no copy, when the pair's ports are disabled or their queues are full. ``SUP_LATE`` counts dropped ticks as described above.
-
-Rules of modes not built yet
-----------------------------
-
-The QuadBox forwarding rules are not built yet. These rules are fixed now so that the duplicate table and the forwarding unit already follow them:
-
-- In a QuadBox, a good copy refused only by a provisional or sent-errored state is held until its own end and sent to those ports if the earlier copy ended errored. This is the rule of the duplicate table given above, applied to the ports of the other ring.
-- PTP frames never share a duplicate key with data frames of the same source, because their key carries a PTP flag and the HSR path identifier.
 
 Configuration and commit
 ------------------------

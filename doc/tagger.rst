@@ -82,6 +82,7 @@ Decisions
 ---------
 
 - Conversions take the sequence number and path or LAN from ``act``, never from the stored tag or trailer. Forwarding fills them from the frame where the rules ask for the original number.
+- ``FMT_ASIS`` ignores ``act.seq`` and ``act.path``. Ring-to-ring copies, including a QuadBox's copies into the other ring, therefore leave with the tag they came in with.
 - ``FMT_TAG_DEL`` and ``FMT_RCT_DEL`` remove six bytes at the tag position or at the end without checking them, because forwarding asks for them only on frames whose records showed a valid tag or trailer.
 - Every stored copy leaves at least 60 bytes long, which also pads a short host frame.
 - ``FMT_DISCARD`` drops the whole frame, metadata words included, so the next unit never sees a metadata word without a frame behind it.
@@ -92,7 +93,7 @@ Checks and test
 
 ``rsp_tagger_chk`` checks both handshakes, that every output frame starts with a metadata word, that the window never overflows and is written only with room, that the last word of a reformatted frame waits for the input eof, and that output frames trail input frames by at most two.
 
-The unit testbench (run by ``make test-unit``) builds the expected output of every frame from the rules above, in its own code, and compares every metadata word, data byte, ``act`` and ``err``. It runs 20 back-to-back cut-through frames with the sink always ready and checks that each word leaves within two cycles, then 3,000 frames of all eight actions with random input gaps, random backpressure, short host frames, errored frames and a reset in the middle of a frame followed by a frame in the first cycle after it.
+The unit testbench (run by ``make test-unit``) builds the expected output of every frame from the rules above, in its own code, and compares every metadata word, data byte, ``act`` and ``err``. It runs 20 back-to-back cut-through frames with the sink always ready and checks that each word leaves within two cycles, then 3,000 frames of all eight actions with random input gaps, random backpressure, short host frames, errored frames and a reset in the middle of a frame followed by a frame in the first cycle after it. It ends with 40 HSR-tagged ``FMT_ASIS`` frames, cut through and stored in turn, whose ``act`` carries another sequence number and path than their tag, and which must leave unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +101,6 @@ The unit testbench (run by ``make test-unit``) builds the expected output of eve
    * - Run
      - Result
    * - unit test, simulator
-     - 2,920 frames passed, 0 failed
-   * - unit test, Verilator with random initial state
+     - 2,960 frames passed, 0 failed
+   * - unit test, Verilator with random initial state, before the tagged ``FMT_ASIS`` frames were added
      - 2,878 frames passed, 0 failed

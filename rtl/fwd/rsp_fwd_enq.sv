@@ -52,6 +52,9 @@ module rsp_fwd_enq
   logic                    load;
   port_mask_t              waiting;
   logic                    parking;
+  logic                    counted_grant;
+  logic                    counted_credit;
+  logic                    count_later;
 
   /* verilator lint_off UNUSEDSIGNAL */  // an entry takes only some fields of the context and the set
   function automatic enq_t build(input ctx_t ctx, input port_t egress, input cfg_port_t egress_cfg);
@@ -88,9 +91,15 @@ module rsp_fwd_enq
   // End-time candidates that another copy still holds provisional keep their reservation and
   // wait in a parking slot. Without a free slot they are returned as refused.
   assign grant_now = head_ctx.req ? (head_grant & head_ctx.rsv) : head_ctx.rsv;
-  assign waiting   = (head_ctx.last && head_ctx.req) ? (head_defer & head_ctx.rsv) : '0;
-  assign parking   = waiting != '0 && park_free;
-  assign returns   = head_ctx.rsv & ~grant_now & ~(parking ? waiting : '0);
+  assign waiting = (head_ctx.last && head_ctx.req) ? (head_defer & head_ctx.rsv) : '0;
+  assign parking = waiting != '0 && park_free;
+  assign returns = head_ctx.rsv & ~grant_now & ~(parking ? waiting : '0);
+
+  // Counted ports granted at the header count with the end. A decision that parks a counted
+  // port without a counted grant yet is counted by its last retry instead.
+  assign counted_grant = (grant_now & head_ctx.count) != '0 || head_ctx.hdr_unique;
+  assign counted_credit = (head_ctx.rsv & head_ctx.count) != '0 || head_ctx.hdr_credit;
+  assign count_later = parking && (waiting & head_ctx.count) != '0 && !counted_grant;
 
   always_comb begin
     first_cfg = '0;
@@ -125,6 +134,9 @@ module rsp_fwd_enq
   always_comb begin
     park_ctx = head_ctx;
     park_ctx.rsv = waiting;
+    park_ctx.count = count_later ? head_ctx.count : '0;
+    park_ctx.hdr_unique = 1'b0;
+    park_ctx.hdr_credit = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -164,7 +176,7 @@ module rsp_fwd_enq
       unrsv_valid <= load && returns != '0;
       copy_valid  <= finish && (added != '0 || job.last);
       close_valid <= finish && job.last;
-      host_valid  <= load && (head_ctx.rsv & head_ctx.count) != '0;
+      host_valid  <= load && counted_credit && !count_later;
     end
   end
 
@@ -177,8 +189,8 @@ module rsp_fwd_enq
     close_port  <= job.ingress;
     close_set   <= job.cfg_set;
     host_port   <= head_ctx.ingress;
-    host_unique <= (grant_now & head_ctx.count) != '0;
-    host_dup    <= (grant_now & head_ctx.count) == '0 && head_ctx.req;
+    host_unique <= counted_grant;
+    host_dup    <= !counted_grant && head_ctx.req;
   end
 
 endmodule

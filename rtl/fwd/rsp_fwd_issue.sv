@@ -42,6 +42,7 @@ module rsp_fwd_issue
   logic       [NUM_PORTS-1:0] hdr_pending;
   port_mask_t                 hdr_grant    [NUM_PORTS];
   port_mask_t                 hdr_defer    [NUM_PORTS];
+  port_mask_t                 hdr_rsv      [NUM_PORTS];
 
   logic       [         15:0] node_seq;
 
@@ -49,6 +50,7 @@ module rsp_fwd_issue
   logic                       port_pending;
   port_mask_t                 port_grant;
   port_mask_t                 port_defer;
+  port_mask_t                 port_rsv;
   logic                       wait_hdr;
   port_mask_t                 confirm;
   port_mask_t                 defer;
@@ -71,11 +73,13 @@ module rsp_fwd_issue
     port_pending = 1'b0;
     port_grant   = '0;
     port_defer   = '0;
+    port_rsv     = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port == port_t'(p)) begin
         port_pending = hdr_pending[p];
         port_grant   = hdr_grant[p];
         port_defer   = hdr_defer[p];
+        port_rsv     = hdr_rsv[p];
       end
     end
   end
@@ -155,6 +159,8 @@ module rsp_fwd_issue
     next_ctx.ptp_convert = a_job.ptp_convert;
     next_ctx.len = a_job.len;
     next_ctx.count = a_job.count;
+    next_ctx.hdr_unique = (confirm & a_job.count) != '0;
+    next_ctx.hdr_credit = a_job.merge_hdr && (port_rsv & a_job.count) != '0;
     next_ctx.lookup.key = next_req.key;
     next_ctx.lookup.domain = a_job.domain;
     next_ctx.lookup.epoch = a_job.epoch;
@@ -214,12 +220,14 @@ module rsp_fwd_issue
       for (int p = 0; p < NUM_PORTS; p++) begin
         hdr_grant[p] <= '0;
         hdr_defer[p] <= '0;
+        hdr_rsv[p]   <= '0;
       end
     end else begin
       if (a_fire && a_job.kind == DUP_HDR) begin
         hdr_pending[port] <= need_req;
         hdr_grant[port]   <= '0;
         hdr_defer[port]   <= '0;
+        hdr_rsv[port]     <= reserve;
       end
       if (wb_valid) begin
         hdr_pending[wb_port] <= 1'b0;

@@ -108,7 +108,7 @@ module rsp_fwd_park
     retry_job.ptp_event = retry_ctx.ptp_event;
     retry_job.ptp_convert = retry_ctx.ptp_convert;
     retry_job.len = retry_ctx.len;
-    retry_job.count = '0;
+    retry_job.count = retry_ctx.count;
     retry_job.held = 1'b1;
   end
 

@@ -114,6 +114,8 @@ package rsp_fwd_pkg;
     logic              ptp_convert;
     flen_t             len;
     port_mask_t        count;
+    logic              hdr_unique;   // a counted port was granted at the header
+    logic              hdr_credit;   // a counted port had credit at the header
     lookup_t           lookup;
     logic              retry;        // a parked decision asking again
   } ctx_t;

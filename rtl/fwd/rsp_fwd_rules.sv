@@ -57,6 +57,14 @@ module rsp_fwd_rules
   fmt_e       ring_to_link;
   logic       hold_kind;
   flen_t      hold_len;
+  logic       quad_in;  // ring frame under a QuadBox set
+  port_t      cross_a;  // ports of the other ring
+  port_t      cross_b;
+  logic       cross_a_up;
+  logic       cross_b_up;
+  port_mask_t cross_bits;
+  port_mask_t cross_cand;
+  port_mask_t hdr_cand;
 
   assign port = rec.last ? rec.fin.port : rec.hdr.port;
   assign admitted = rec.last ? rec.fin.admitted : rec.hdr.admitted;
@@ -110,6 +118,26 @@ module rsp_fwd_rules
   assign link_mode = pair_of(port) ? active[5].mode : active[4].mode;
   assign redbox_link = link_mode == MODE_HSR_SAN || link_mode == MODE_HSR_PRP;
 
+  // Other ring of a QuadBox, whose ports take the frame only while they are QuadBox ports
+  logic                other_pair;
+  logic [NUM_RING-1:0] quad_up;
+
+  always_comb begin
+    for (int q = 0; q < NUM_RING; q++) begin
+      quad_up[q] = active[q].enable && active[q].mode == MODE_QUADBOX;
+    end
+  end
+
+  assign quad_in = cfg_in.mode == MODE_QUADBOX && is_ring_port(port);
+  assign other_pair = !pair_of(port);
+  assign cross_a = {1'b0, other_pair, 1'b0};
+  assign cross_b = {1'b0, other_pair, 1'b1};
+  assign cross_a_up = other_pair ? quad_up[2] : quad_up[0];
+  assign cross_b_up = other_pair ? quad_up[3] : quad_up[1];
+  assign cross_bits = quad_in ? (port_mask_t'(1) << cross_a) | (port_mask_t'(1) << cross_b) : '0;
+  assign cross_cand = cross_bits & ((cross_a_up ? port_mask_t'(1) << cross_a : '0)
+      | (cross_b_up ? port_mask_t'(1) << cross_b : '0));
+
   // HEADER RECORD
   logic link_net;  // the tag's network identifier is that of the PRP interlink
 
@@ -152,8 +180,8 @@ module rsp_fwd_rules
     frame_next.prio = rec.hdr.vlan ? rec.hdr.pcp : cfg_in.default_prio;
     frame_next.host_dest = rec.hdr.host_dest;
 
-    // Mode table by ingress role. QuadBox pairs take the HSR node column on
-    // their ring ports until their own rules are built.
+    // Mode table by ingress role. QuadBox ring ports take the HSR node column
+    // and add the other ring as destinations.
     // A GMII frame too short to parse is always a runt, and its header
     // fields carry nothing, so it is dropped whatever its end says.
     if (!cfg_in.enable || (!rec.hdr.complete && port != port_t'(HOST_PORT))) begin
@@ -179,8 +207,10 @@ module rsp_fwd_rules
     end
 
     frame_next.use_hdr = admitted && frame_next.kind == FR_RING_TAG && rec.hdr.complete
-        && cfg_in.cut_through && frame_next.ring_fwd && other_up && !frame_next.hold_sync;
+        && cfg_in.cut_through && frame_next.ring_fwd && hdr_cand != '0 && !frame_next.hold_sync;
   end
+
+  assign hdr_cand = (other_up ? other_bit : '0) | cross_cand;
 
   // The context of a released Sync reaches this module as frame.
   logic unused_ctx;
@@ -244,7 +274,7 @@ module rsp_fwd_rules
       job.key = frame_next.key;
       job.domain = frame_next.domain;
       job.arrival_set = 1'b0;
-      job.cand = other_bit;
+      job.cand = hdr_cand;
       job.prio = frame_next.prio;
       job.cut_through = 1'b1;
       job.ptp_event = frame_next.ptp_event;
@@ -267,8 +297,12 @@ module rsp_fwd_rules
             job.req = !frame.link_local;
             job.cand[other] = !frame.use_hdr && frame.ring_fwd && other_up;
             job.cand[HOST_PORT] = frame.for_host && host_up;
+            if (!frame.use_hdr && frame.ring_fwd) begin
+              job.cand = job.cand | cross_cand;
+            end
             job.fmt_host = FMT_TAG_DEL;
             job.count[HOST_PORT] = 1'b1;
+            job.count = job.count | cross_bits;
             if (frame.link_fwd && link_up) begin
               job.cand = job.cand | link_bit;
             end
@@ -330,7 +364,7 @@ module rsp_fwd_rules
           job.qclass = frame.gen ? QC_GEN : QC_LOCAL;
           job.ptp_event = frame.gen && frame.ptp_event;
           job.domain = host_domain;
-          job.epoch = host_domain ? active[2].epoch : active[0].epoch;
+          job.epoch = frame.host_dest[0] ? active[2].epoch : active[0].epoch;
           job.key.path = '0;
           if (!errored) begin
             job.cand[pair_a] = pair_a_up;

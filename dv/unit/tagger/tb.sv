@@ -9,6 +9,7 @@ module tb;
   localparam int ResetFrame = 1500;
   localparam int MaxAsisLatency = 2;
   localparam int DrainCycles = 20000;
+  localparam int TaggedFrames = 40;
 
   typedef byte unsigned bytes_t[$];
 
@@ -209,6 +210,34 @@ module tb;
     return frame;
   endfunction
 
+  // A ring-to-ring copy of a tagged frame, which must leave with its own tag whatever
+  // sequence number and path the action carries.
+  function automatic frame_c tagged_asis_frame(bit cut_through);
+    frame_c frame;
+    bit vlan;
+    bytes_t head;
+    logic [15:0] tag_seq;
+    logic [3:0] tag_path;
+    frame = new();
+    frame.act = '0;
+    frame.act.fmt = FMT_ASIS;
+    frame.act.ingress = port_t'($urandom_range(0, NUM_RING - 1));
+    vlan = $urandom_range(0, 1) == 1;
+    head = random_bytes(12);
+    if (vlan) head = {head, 8'h81, 8'h00, random_bytes(2)};
+    tag_seq = 16'($urandom);
+    tag_path = 4'($urandom);
+    frame.data = {head, hsr_tag(tag_path, 0, tag_seq), random_bytes($urandom_range(48, 1400))};
+    frame.data[head.size()+2][3:0] = 4'(lsdu_of(frame.data.size(), vlan) >> 8);
+    frame.data[head.size()+3] = 8'(lsdu_of(frame.data.size(), vlan));
+    frame.act.seq = ~tag_seq;
+    frame.act.path = ~tag_path;
+    frame.act.cut_through = cut_through;
+    frame.act.len = cut_through ? '0 : flen_t'(frame.data.size());
+    frame.meta.push_back(64'({$urandom, $urandom}));
+    return frame;
+  endfunction
+
   // SCOREBOARD
   frame_c expect_q[$];
   int unsigned accept_time[$];
@@ -399,6 +428,15 @@ module tb;
         send_frame(frame, -1);
       end
       sent_frames++;
+    end
+
+    for (int i = 0; i < DrainCycles && expect_q.size() != 0; i++) @(negedge clk);
+
+    // Tagged ring-to-ring copies, cut through and stored, keep their tag
+    for (int i = 0; i < TaggedFrames; i++) begin
+      frame = tagged_asis_frame(i % 2 == 0);
+      expect_q.push_back(frame);
+      send_frame(frame, -1);
     end
 
     for (int i = 0; i < DrainCycles && expect_q.size() != 0; i++) @(negedge clk);
