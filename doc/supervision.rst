@@ -22,7 +22,7 @@ Structure
    * - counters
      - the 16-bit supervision count carried in SupSequenceNumber
 
-The unit has four states. ``IDLE`` starts the round of a waiting pair, pair 0 first, and samples the mode and node address of the pair's port A active set for the whole round. ``LOAD`` fills the frame register for the own frame or for the proxy node just found. ``SEND`` offers the eight words to the mux. ``WALK`` reads the proxy table. The round ends in ``IDLE`` after the own frame in HSR node and PRP node modes, and after the walk has passed entry 127 in RedBox modes.
+The unit has four states. ``IDLE`` starts the round of a waiting pair, pair 0 first, and samples the mode and node address of the pair's port A active set for the whole round. ``LOAD`` fills the frame register for the own frame or for the proxy node just found. ``SEND`` offers the eight words to the mux. ``WALK`` reads the proxy table. The round ends in ``IDLE`` after the own frame in HSR node, PRP node and QuadBox modes, and after the walk has passed entry 127 in RedBox modes. A QuadBox pair is sent like an HSR node pair, so its frame stays on its own ring.
 
 Proxy walk
 ----------
@@ -34,7 +34,7 @@ The walk port is the same 128-to-1 select of the entry flops as the register vie
 Frames and counts
 -----------------
 
-The TLV1 type follows the mode sampled at the start of the round (20 in PRP node mode, 23 otherwise), and proxy frames are sent only when that mode is a RedBox mode. The forwarding unit formats the frame by the mode of port A at the frame's end record. A commit that changes a pair's mode during a round can therefore send the rest of that round with the TLV type of the old mode and the format of the new one. The next round is right.
+The TLV1 type follows the mode sampled at the start of the round (20 in PRP node mode, 23 otherwise, QuadBox included), and proxy frames are sent only when that mode is a RedBox mode. The forwarding unit formats the frame by the mode of port A at the frame's end record. A commit that changes a pair's mode during a round can therefore send the rest of that round with the TLV type of the old mode and the format of the new one. The next round is right.
 
 The supervision count advances when the mux takes the last word of a frame, and so does ``SUP_SENT0`` or ``SUP_SENT1``. A tick that finds its pair already waiting, or finds the round of that pair in progress, sets the pair's late event, which ``SUP_LATE`` counts (both pairs in one tick count two). Clearing a pair's ``ENABLE`` bit drops its waiting tick and ends its round at the next frame boundary or at once when it is walking. A frame already offered to the mux is always finished, because a stream source must hold its word until it is taken.
 
@@ -60,7 +60,8 @@ The unit testbench ``dv/unit/supgen`` drives the unit with its own model of the 
 - an HSR-SAN RedBox pair 0 with proxy nodes of both pairs and invalid entries, at entries 0, 1, 40 to 42 and 127, next to a PRP pair 1 at the same ticks (pair 0 first), with consecutive proxy frames no more than four cycles apart beyond their index distance,
 - an HSR-PRP RedBox pair 1 with a new random table for every round under backpressure,
 - a stalled mux over five ticks (four late, one round after the stall), and rounds longer than a 1 µs interval (every tick either starts a round or is late),
-- the enable cleared in the middle of a walk (only the frame in progress completes), QuadBox pairs (no frame, no tick),
+- the enable cleared in the middle of a walk (only the frame in progress completes),
+- both pairs in QuadBox mode at a 2 µs interval with proxy entries of both pairs in the table (one own frame with TLV1 type 23 per pair and tick, no proxy frame),
 - 513 rounds of 128 frames, so the supervision count wraps.
 
 The sent events are compared with the frames of each pair, and ticks with rounds plus late events.
@@ -71,10 +72,10 @@ The sent events are compared with the frames of each pair, and ticks with rounds
    * - Run
      - Result
    * - ``make test-only ONLY=unit_supgen``, the simulator
-     - 796,514 checks passed, 0 failed
-   * - the same testbench in Verilator with random initial state
+     - 796,615 checks passed, 0 failed (the unit of the tree before QuadBox supervision fails the QuadBox phase)
+   * - the same testbench in Verilator with random initial state, before its QuadBox phase expected frames
      - 796,393 checks passed, 0 failed
    * - eight faults put into copies of the module (walk resume index, pair order, last entry of the walk, pair compare of the walk, tick compare, late decision, enable check in ``LOAD``, TLV type of proxy frames in PRP mode)
      - six caught. The ``LOAD`` enable check is reached only when an enable bit is cleared in that one cycle, and proxy frames never occur in PRP node mode, so those two faults change nothing the test can see.
 
-At the top level, ``sup_smoke`` (one switch, pair 0 an HSR-SAN RedBox with one learned proxy node) checks the two frames of a round on both ring ports against the same layout with their HSR tags, nothing on the interlink or to the host, ``SUP_SENT0``, a peer's supervision frame to the other ring port, the interlink and the host once, ``SUP_TO_HOST`` keeping it from the host, the node's own frame removed, and ``SUPERVISION_RX``, ``OWN`` and ``DUPLICATE``. The model-checked top-level tests are not written yet.
+At the top level, ``sup_smoke`` (one switch, pair 0 an HSR-SAN RedBox with one learned proxy node) checks the two frames of a round on both ring ports against the same layout with their HSR tags, nothing on the interlink or to the host, ``SUP_SENT0``, a peer's supervision frame to the other ring port, the interlink and the host once, ``SUP_TO_HOST`` keeping it from the host, the node's own frame removed, and ``SUPERVISION_RX``, ``OWN`` and ``DUPLICATE``. ``quadbox_smoke`` checks one round of both pairs of a QuadBox, each pair's own frame with TLV1 type 23 on its own ring only, with the node's sequence numbers in order and ``SUP_SENT0`` and ``SUP_SENT1``. The model-checked top-level tests are not written yet.

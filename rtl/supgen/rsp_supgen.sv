@@ -35,7 +35,8 @@ module rsp_supgen
   } sg_state_e;
 
   function automatic logic supported(input mode_e mode);
-    return mode == MODE_HSR || mode == MODE_PRP || mode == MODE_HSR_SAN || mode == MODE_HSR_PRP;
+    return mode == MODE_HSR || mode == MODE_PRP || mode == MODE_HSR_SAN || mode == MODE_HSR_PRP
+        || mode == MODE_QUADBOX;
   endfunction
 
   // INTERVAL TIMER

@@ -133,7 +133,8 @@ module tb;
   longint  last_end = -1;
 
   function automatic bit supported(input mode_e mode);
-    return mode == MODE_HSR || mode == MODE_PRP || mode == MODE_HSR_SAN || mode == MODE_HSR_PRP;
+    return mode == MODE_HSR || mode == MODE_PRP || mode == MODE_HSR_SAN || mode == MODE_HSR_PRP
+        || mode == MODE_QUADBOX;
   endfunction
 
   function automatic bit redbox(input mode_e mode);
@@ -464,14 +465,21 @@ module tb;
     expected = {};
     finish_phase("disable in the walk", no_late);
 
-    // QuadBox pairs send nothing and miss no tick.
+    // QuadBox pairs send their own frame on their own ring at every tick, with no proxy frame
+    // even when the table holds entries of the pair.
     pair_mode[0] = MODE_QUADBOX;
     pair_mode[1] = MODE_QUADBOX;
-    set_interval(1);
+    put_entry(3, 1, 0, 48'h0015_4EC0_0003);
+    put_entry(70, 1, 1, 48'h0015_4EC0_0046);
+    set_interval(2);
     cfg.enable = 2'b11;
-    wait_cycles(5 * CyclesPerUs);
-    check(frames_got[0] + frames_got[1] == 0 && ticks[0] + ticks[1] == 0, "QuadBox pairs silent");
+    wait_cycles(5 * 2 * CyclesPerUs + 50);
+    check(ticks[0] == 5 && ticks[1] == 5, $sformatf("QuadBox ticks %0d/%0d, expected 5", ticks[0],
+                                                     ticks[1]));
+    check(frames_got[0] == 5 && frames_got[1] == 5, $sformatf("QuadBox frames %0d/%0d, expected 5",
+                                                              frames_got[0], frames_got[1]));
     finish_phase("quadbox", no_late);
+    clear_table();
 
     // The supervision count wraps after 0xFFFF: 513 rounds of 128 frames.
     pair_mode[0] = MODE_HSR_SAN;
