@@ -11,14 +11,10 @@ Features not built yet
 
    * - Feature
      - State
-   * - QuadBox forwarding rules
-     - Ring ports of a QuadBox act as in HSR node mode and its interlinks drop every frame. The rules are fixed in the interface specification.
    * - DR7 with a RedBox grandmaster, R6 from an interlink
      - The RedBox modes are built, but no test yet has a RedBox become grandmaster with a slave behind its interlink, or loses a Follow_Up of a Sync that came from an interlink. The reference model does not hold interlink Syncs.
    * - supervision frame reception
      - Received supervision frames are forwarded, counted and passed to the host, but the switch keeps no node table of its own and checks no life of other nodes. The host must do it.
-   * - supervision in QuadBox mode
-     - A pair in QuadBox mode sends no supervision frames.
    * - coverage measurement, place and route, equivalence check, netlist simulation
      - Not run yet.
 
@@ -53,7 +49,11 @@ Weaknesses
    * - A frame cut on the wire by a transmit reset, and a frame still whole in the port's transmit FIFO at that reset, are counted in no counter.
      - ``TX_RESET_DROP`` counts only frames taken from the queues during the reset. The other two are held by the port side, which is in reset and gives no event for them.
    * - When more than four end-time decisions wait for another copy's end at once, the fifth loses its waiting ports.
-     - Forwarding has four parking slots. With the rules built now no decision ever waits, because no port is a candidate of copies from two ingress ports. QuadBox forwarding will make such waits possible.
+     - Forwarding has four parking slots. Only a QuadBox makes decisions wait, and there at most three wait at once by the argument of the forwarding design note, section Credits, grants and copies. The bound is argued, not shown by a test, and the unit testbench of parked decisions shows only what happens to a fifth.
+   * - In a QuadBox, a frame that comes back round the other ring while its first copy is still being received is cut through once more to the port of that first copy, and a Sync or Announce that comes back round the other ring is sent once back into the ring it came from.
+     - The ingress port of a copy becomes firm in the duplicate table only at its good end, and Sync and Announce never mark it. The extra copy is removed by the next node that has seen the frame or by its source. The rule is written in the interface specification, section Forwarding in QuadBox mode.
+   * - The QuadBox rules are covered by the forwarding unit testbench (``dv/unit/fwd``) and one top-level smoke test on a single switch (``quadbox_smoke``). Transparent-clock figures of Syncs crossing rings and the latency of ring-to-other-ring copies under load have not been measured.
+     - The model-checked ring tests of the QuadBox are written separately. ``quadbox_smoke`` checks the idle cut-through bound of one 1,500-byte frame into the other ring, and ``make latency`` has not been run with QuadBox copies.
    * - A source learned while all four ways of its set are taken is not stored, so its frames are not removed as originator's and unicasts to it go on round the ring.
      - Live entries are never evicted. ``PROXY_OVERFLOW`` counts the case. The duplicate table still stops the frames the RedBox sent from being sent twice out of a port.
    * - A unicast from the interlink to another proxy node of the pair is still sent into the ring.

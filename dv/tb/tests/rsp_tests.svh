@@ -23,6 +23,7 @@
 `include "tests/bmc_tests.svh"
 `include "tests/gen_tests.svh"
 `include "tests/sup_tests.svh"
+`include "tests/quadbox_smoke.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -77,6 +78,7 @@ function automatic bit select_test(string name);
     "prp_commit_end": rsp_tb_env::budget = 800_000;
     "pdelay_loop": rsp_tb_env::budget = 400_000;
     "redbox_smoke": rsp_tb_env::budget = 400_000;
+    "quadbox_smoke": rsp_tb_env::budget = 300_000;
     "redbox_san_ring": rsp_tb_env::budget = 400_000;
     "redbox_prp_pair": rsp_tb_env::budget = 400_000;
     "redbox_r2_sv": rsp_tb_env::budget = 400_000;
@@ -160,6 +162,7 @@ task automatic run_test(string name);
     "prp_commit_end": test_prp_commit_end();
     "pdelay_loop": test_pdelay_loop();
     "redbox_smoke": test_redbox_smoke();
+    "quadbox_smoke": test_quadbox_smoke();
     "redbox_san_ring": test_redbox_san_ring();
     "redbox_prp_pair": test_redbox_prp_pair();
     "redbox_r2_sv": test_redbox_r2_sv();
