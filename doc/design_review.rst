@@ -16,7 +16,7 @@ The architecture was reviewed before design work by readers who had no part in i
      - A pair is committed from HSR to PRP just as a tagged frame ends. Its end-time decision runs after the swap, so the host gets the tagged frame and the copy from the other port is delivered again.
      - major
      - Every frame carries the index of the set it started under, and decisions and epoch use that set. A port keeps its old set until the last such frame has had its end-time decision.
-     - ``prp_commit_end`` (HSR to PRP commit swept across the end of a tagged frame), ``apb_commit``
+     - ``prp_commit_end`` (HSR to PRP commit swept across the end of a tagged frame), ``apb_commit``, ``commit_every_rx_cycle`` and ``commit_rx_other_copy`` (a commit in every core cycle of a frame's reception), ``commit_every_tx_cycle``, ``commit_every_tx_cycle_256`` and ``commit_tx_cut_256`` (a commit in every core cycle of a transmission)
    * - DR2
      - PRP with the host stalled. Copy A is granted to the host, the host list is full, and the copy is dropped at enqueue with the host bit set. Copy B is then discarded and the frame is lost.
      - major

@@ -34,7 +34,13 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``make test`` fails on the current design. ``dv/tests/known_issues.txt`` is empty.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``redbox_ends_together``
+     - Pair 0 is an HSR-SAN RedBox and two tagged group frames with different keys end on ports 0 and 1 in the same receive clock edge. The interlink copy of the frame from port 1 leaves only after the next frame's end has been decided, so the last pair's copy never leaves. The forwarding rules say each frame goes to the interlink once, at its own good end.
 
 Weaknesses
 ----------

@@ -676,6 +676,84 @@ Assumptions
 - The proxy counters ``PROXY_LEARN_MISS`` and ``PROXY_OVERFLOW`` are read in one access cycle like the other proxy registers. The register table gives two cycles only to the port counters.
 - The ticks of the proxy node table are taken to run from core reset on the core clock, so the model allows an entry to age out anywhere between ``PROXY_FORGET`` - 1 and ``PROXY_FORGET`` ticks after its last learn.
 
+Commit sweep tests
+------------------
+
+These tests place one ``COMMIT`` write in every core cycle of a frame's reception or transmission, one trial per cycle and no cycle skipped, and check that the frame is handled wholly under one set. They run one switch, take one to two minutes each in the simulator, and live in ``dv/tb/tests/commit_sweep_tests.svh``. The reference model keeps one configuration per pair and does not order a commit against a frame in flight, so for each trial the tests work out the copies that the forwarding tables of the interface specification give under the old set and under the new set, and the copies seen must match exactly one of the two.
+
+A write lands on the core edge that completes its access phase, and it lands in cycle k of a trial when that edge falls from k to k + 1 core periods after the receive edge that samples the SFD, or after the transmit edge that starts driving the SFD. The clocks of the testbench have fixed phases, so a trial can place its write exactly, and it checks afterwards the cycle in which the write landed. The transmit trials start at the same phase of the 40 ns period in which every clock repeats, take the transmit SFD from a calibration trial, and check that their frame left at that time again.
+
+Receive sweeps
+  A 64-byte tagged frame enters port 0, and the write lands from cycle -36, 26 ns before the preamble starts on the line, to cycle 224, about 20 cycles after the last FCS byte, which is 261 trials per variant. When the commit and its epoch sweep are done, a copy with the same key enters port 1, and a microsecond later a new frame enters port 0. The copy is the first frame of its key in the new epoch when the trial frame was handled under the old set, and a duplicate when it was handled under the new one. Each trial commits the other set, so the next trial restores it.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Variant (test)
+       - Commit
+       - Under the old set
+       - Under the new set
+     * - HSR node, new node address (``commit_every_rx_cycle``)
+       - ports 0 and 1, node address swapped between two values, unicast frame to the new one
+       - the frame leaves port 1 alone, and the copy from port 1 reaches the host once
+       - the frame reaches the host once, and the copy is discarded
+     * - HSR node to HSR-SAN RedBox and back (``commit_every_rx_cycle``)
+       - ports 0, 1 and 4, group frame
+       - port 1 and the host, the interlink only for a RedBox set, and the copy from port 1 goes to port 0, the host and, in a RedBox, the interlink
+       - port 1, the host and, in a RedBox, the interlink, and the copy is discarded everywhere
+     * - HSR-SAN RedBox, new node address (``commit_rx_other_copy``)
+       - ports 0, 1 and 4, unicast frame to the new address
+       - port 1 and the interlink untagged, and the copy reaches the host once
+       - the host once, and the copy is discarded
+     * - HSR node, other copy in flight (``commit_rx_other_copy``)
+       - port 0 alone, node address, group frame whose copy starts on port 1 300 ns after its SFD
+       - the host gets exactly one of the two copies, and each ring port carries at most one
+       - the same
+
+  Every trial also checks that no errored or unknown frame leaves ports 0, 1 and 4 or reaches the host, that the new frame is handled under the new set (with its index in the status beat), and that the epoch of domain 0 advanced by one and its round ended. Over a sweep the outcome must change exactly once, from new to old, at a cycle from 1 to 60.
+
+Transmit sweeps
+  The write lands from cycle -30, about 8 cycles before the preamble starts, to about 8 cycles after the last FCS byte of the frame on the wire. ``commit_every_tx_cycle`` sweeps 64-byte frames in three cases, and ``commit_every_tx_cycle_256`` and ``commit_tx_cut_256`` sweep the two cases that take a port out with 256-byte frames:
+
+  - Store-and-forward: two host frames for port 1 alone (``TDEST`` 9), the second of 64 bytes, while the commit clears ``ENABLE`` of port 1. Port 1 is put back in service after each trial while idle.
+  - Cut-through: a tagged group frame from port 0 leaves port 1 by cut-through (the 256-byte copy starts before its last byte has arrived) with a 64-byte host frame for port 1 queued behind it, while the commit clears ``ENABLE`` of port 1. The host gets the ring frame once.
+  - Format: a redundant 60-byte host frame leaves ports 0 and 1 while the commit of ports 0, 1 and 4 switches pair 0 between HSR node and PRP node mode, one direction per trial. Both copies leave whole, in one format (tag or trailer) with one sequence number, and the next host frame leaves in the format of the new set with the next number.
+
+  For the cases that take port 1 out, every frame on port 1 must be whole and in order, the frames sent whole plus ``DROP_FLUSH`` of port 1 must equal the two frames, the number sent must never fall as the cycle grows, and a frame whose preamble is on the line when the write lands must finish.
+
+A maximum-size frame is not swept. Its transmission would take about 4,900 trials, and one trial of the format case waits for an epoch sweep, so the format case is swept with the 64-byte frame only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Trials
+     - Result (``make test-only``)
+   * - ``commit_every_rx_cycle``
+     - 522
+     - both variants new for cycles -36 to 50 (87 trials) and old from cycle 51 (127.5 ns after the SFD) to 224 (174 trials), no trial between the sets
+   * - ``commit_rx_other_copy``
+     - 522
+     - both variants switch at cycle 51, and the host gets the frame exactly once in all 261 trials of the other-copy run
+   * - ``commit_every_tx_cycle``
+     - 749
+     - the frame on the wire finishes in every trial. The frame behind it is still sent whole when the write lands at cycle 58 or later (the last 367 ns of the first frame), and ``DROP_FLUSH`` counts it in the other trials. All 263 format trials leave in the old format, which was decided before the preamble
+   * - ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``
+     - 858 each
+     - as for 64 bytes, with the frame behind sent from cycle 698 (the last 303 ns of the first frame)
+   * - ``redbox_ends_together``
+     - 16 pairs
+     - fails, see below
+
+The receive sweep of the HSR-SAN RedBox found a fault outside the commit logic. When two ring frames with different keys start on ports 0 and 1 of an HSR-SAN RedBox at the same receive edge, so that their ends are decided together, the interlink copy of the frame from port 1 does not leave with the other copies. It leaves only after the end of a later frame, and the copy of the last pair had not left when the test ended (``TX_FRAMES`` of port 4 counts 31 for 32 copies). ``redbox_ends_together`` checks 16 such pairs of 64 and 200 bytes and fails in 15 of them, and the receive sweeps send their new frame a microsecond after the copy to keep the two apart.
+
+Assumptions
+~~~~~~~~~~~
+
+- The specification puts the change of set where the first word of a frame reaches the classifier but gives no time for it at the ports. We take the receive reset rule, which has the first word cross within about 100 ns after the SFD, and allow up to 150 ns (cycle 60).
+- A copy that arrives after the commit with the key of a frame handled under the old set is delivered again, because an entry of an earlier epoch never discards a frame. So the host gets such a frame twice across the epoch change, once per epoch.
+- At the ports the specification says only that ``DROP_FLUSH`` counts queued copies dropped because the egress port was taken out, and not when a frame stops being queued. The switch still sends the frame behind the one on the wire when the commit lands in the last 367 ns of a 64-byte frame or the last 303 ns of a 256-byte frame. We accept this because that frame leaves whole and is not counted, and we require that no frame is cut and that the count is exact. If the rule is meant at the wire, these trials fail it.
+
 Formal proofs
 -------------
 

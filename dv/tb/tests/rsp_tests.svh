@@ -24,6 +24,7 @@
 `include "tests/gen_tests.svh"
 `include "tests/sup_tests.svh"
 `include "tests/quadbox_smoke.svh"
+`include "tests/commit_sweep_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -105,6 +106,12 @@ function automatic bit select_test(string name);
     "pdelay_lost": rsp_tb_env::budget = 400_000;
     "pdelay_ring": rsp_tb_env::budget = 300_000;
     "ptp_both_units": rsp_tb_env::budget = 300_000;
+    "commit_every_rx_cycle": rsp_tb_env::budget = 4_000_000;
+    "commit_rx_other_copy": rsp_tb_env::budget = 4_000_000;
+    "redbox_ends_together": rsp_tb_env::budget = 100_000;
+    "commit_every_tx_cycle": rsp_tb_env::budget = 4_000_000;
+    "commit_every_tx_cycle_256": rsp_tb_env::budget = 2_500_000;
+    "commit_tx_cut_256": rsp_tb_env::budget = 2_500_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -189,6 +196,12 @@ task automatic run_test(string name);
     "pdelay_lost": test_pdelay_lost();
     "pdelay_ring": test_pdelay_ring();
     "ptp_both_units": test_ptp_both_units();
+    "commit_every_rx_cycle": test_commit_every_rx_cycle();
+    "commit_rx_other_copy": test_commit_rx_other_copy();
+    "redbox_ends_together": test_redbox_ends_together();
+    "commit_every_tx_cycle": test_commit_every_tx_cycle();
+    "commit_every_tx_cycle_256": test_commit_every_tx_cycle_256();
+    "commit_tx_cut_256": test_commit_tx_cut_256();
     default: ;
   endcase
 endtask
