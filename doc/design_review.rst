@@ -46,7 +46,7 @@ The architecture was reviewed before design work by readers who had no part in i
      - A RedBox or QuadBox grandmaster sends Announce and Sync only on its ring pair.
      - major
      - Generator frames go to every GMII port in MASTER state, in that port's format.
-     - ``bmc_ring`` (an HSR node that becomes grandmaster after a failure sends Announce and Sync on both ring pairs, tagged, and on both interlinks, untagged); a RedBox grandmaster with a slave behind its interlink is not tested yet, and the QuadBox is not built
+     - ``bmc_ring`` (an HSR node that becomes grandmaster after a failure sends Announce and Sync on both ring pairs, tagged, and on both interlinks, untagged), ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp`` (an HSR-SAN or HSR-PRP RedBox takes over from a failed grandmaster, tags its messages into the ring and sends them untagged on its interlink, and a ring slave and a slave behind the interlink follow it within 1 µs); the QuadBox is not built
    * - DR8
      - A local flood fills the quota and the generator's frames are dropped.
      - major
@@ -106,4 +106,4 @@ The architecture was reviewed before design work by readers who had no part in i
      - A held Sync that times out has already set table bits that block the good Sync from the other side.
      - major
      - The table request of a held Sync is made when its Follow_Up releases it, with the set and epoch saved with the frame.
-     - ``step_lost_follow_up`` in HSR node mode, with the host in place of the interlink; the interlink case is not tested yet, because the reference model does not hold interlink Syncs
+     - ``step_lost_follow_up`` in HSR node mode, with the host in place of the interlink, ``step_interlink_lost`` (a RedBox whose ring Sync loses its Follow_Up on one side sends the other side's copy to the interlink once, and a Sync from the interlink that loses its Follow_Up takes no number and leaves no state), ``step_interlink``

@@ -11,8 +11,6 @@ Features not built yet
 
    * - Feature
      - State
-   * - DR7 with a RedBox grandmaster, R6 from an interlink
-     - The RedBox modes are built, but no test yet has a RedBox become grandmaster with a slave behind its interlink, or loses a Follow_Up of a Sync that came from an interlink. The reference model does not hold interlink Syncs.
    * - supervision frame reception
      - Received supervision frames are forwarded, counted and passed to the host, but the switch keeps no node table of its own and checks no life of other nodes. The host must do it.
    * - coverage measurement, place and route, equivalence check, netlist simulation
@@ -39,6 +37,8 @@ Failing tests
 
    * - Test
      - Failure
+   * - ``oc_first_pair``, ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``gen_two_step``
+     - The servo steps the PTP time twice when both copies of its first Sync reach it within a few core cycles, which happens at a node halfway round the ring from its grandmaster and at a PRP pair with equal cables. ``SERVO_STEPS`` reads 2 and the servo checker's ``a_step_unacquired`` fires. The rule is one step at the first acquisition after reset. Every other check of these tests passes.
    * - ``redbox_ends_together``
      - Pair 0 is an HSR-SAN RedBox and two tagged group frames with different keys end on ports 0 and 1 in the same receive clock edge. The interlink copy of the frame from port 1 leaves only after the next frame's end has been decided, so the last pair's copy never leaves. The forwarding rules say each frame goes to the interlink once, at its own good end.
 

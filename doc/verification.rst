@@ -235,7 +235,7 @@ Two exceptions follow from the PTP key, which holds the path identifier. The hos
 
 Residence and latency are both taken between the timestamp points of the specification, which the PHY models record (the rising edge that samples the SFD on receive, the edge that starts driving it on transmit). The board also writes an expectation file for every transmit pcap, with the HSR tag fields, the PRP trailer fields, the VLAN identifier and the PTP header fields of each matched frame, for ``check_pcap.py``. Trailer fields are written only for IPv4 frames, because tshark finds a trailer only behind a payload whose length it knows.
 
-The model covers HSR node mode and both RedBox modes on both pairs, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports, the supervision frames and the host port. It does not model PRP node mode, the QuadBox, two-step Syncs from an interlink, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly.
+The model covers HSR node mode and both RedBox modes on both pairs, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model PRP node mode, the QuadBox, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly.
 
 RedBox pairs
   Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
@@ -257,6 +257,7 @@ The step converter model (``rsp_model_stepconv`` in ``dv/tb/rsp_model_ptp.svh``,
 - A Follow_Up releases the held Sync of its own port with the same sourcePortIdentity, domainNumber and sequenceId. Otherwise it counts ``STEP_ORPHAN``.
 - A held Sync expires between ``HOLD_TIME`` and ``HOLD_TIME`` + 1 ticks of 10.24 µs after its end and counts ``STEP_TIMEOUT``. Because the phase of the hold timer is unknown, a Follow_Up or a refused Sync within 2 µs of either bound leaves the outcome open: the copies become optional and the counters get a range.
 - A released Sync is decided then, with its duplicate-table request, as a store-and-forward frame. Its copies to GMII ports leave one-step, with the preciseOriginTimestamp in the originTimestamp and the twoStep flag clear, and the board checks their correctionField against the Sync's and the Follow_Up's corrections, the true residence time from the Sync's SFD, and ``LINK_DELAY``. The host copy is the two-step Sync as received. Every converted copy must leave after the last byte of its Follow_Up.
+- A two-step Sync from the interlink of a RedBox pair is held on the interlink in the same way, after its source has been learned. At its release it takes the node's next sequence number and is registered like a host frame, and its ring copies are tagged as every other interlink frame (with the path of the PRP network and LAN in HSR-PRP mode) and leave one-step. A Sync that expires or finds no hold takes no number and leaves no entry.
 
 Two copies with equal bytes may leave one port when their duplicate keys differ, as the copies of a PTP message from the two directions of a ring do at the host. The board allows one per key.
 
@@ -377,7 +378,7 @@ The specification leaves these points open to the model and the tests above:
 Ordinary clock tests
 --------------------
 
-These tests check the servo, the best-master unit and the PTP generator through the ports and registers alone. They live in ``dv/tb/tests/clock_tests.svh`` and ``dv/tb/tests/bmc_tests.svh``. The clock network is modelled in ``rsp_model_clock.svh`` of the reference model: grandmaster models with a true time, transparent-clock hops with their own noise, Announce frames, the frames the generator must send, and the port states that the best-master rules give for a set of heard Announces.
+These tests check the servo, the best-master unit and the PTP generator through the ports and registers alone. They live in ``dv/tb/tests/clock_tests.svh``, ``dv/tb/tests/bmc_tests.svh`` and ``dv/tb/tests/gm_tests.svh``. The clock network is modelled in ``rsp_model_clock.svh`` of the reference model: grandmaster models with a true time, transparent-clock hops with their own noise, Announce frames, the frames the generator must send, and the port states that the best-master rules give for a set of heard Announces.
 
 Ring of transparent clocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,6 +466,18 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 4
      - Both pairs cabled as a ring of four with peer delay on every ring port. Node 0 (priority1 90) has its PTP time set to 1,000 s and sends two-step Syncs, and the servos of the other nodes follow the best-master unit. Each other node must have two slave ports, step once, lose no Follow_Up, combine pairs and hold its PTP time within 10 ns of node 0's at four snapshots.
      - two-step master, slave servo
+   * - ``oc_first_pair``
+     - 1
+     - A grandmaster model sends 12 Syncs into both ring ports at once, so both copies of the first Sync reach the servo within one line clock of each other. The PTP time must be stepped once, never move back, and stay within 1 µs.
+     - Servo, first acquisition
+   * - ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``
+     - 4
+     - Pair 0 of nodes 0 to 2 is a ring whose link from node 2 to node 0 is a grandmaster model (priority1 50). It sends a one-step Sync every 10 µs and an Announce every 20 µs, with a correctionField that makes the true time at the sampled SFD edge exact. Node 1 is the RedBox (HSR-SAN, or HSR-PRP on LAN A of network 5) with ``BMC_PORTS`` on its ring ports and interlink and priority1 90. Node 3 stands behind the interlink with pair 0 in PRP node mode and only port A cabled. Nodes 0, 2 and 3 are slave-only. Every servo follows its best-master unit, and the four core clocks run at +20, -15, +8 and -25 ppm. Once every servo has acquired, 35 more Syncs go out and the grandmaster stops. The RedBox must claim master no earlier than the timeout and holdoff, less two sweeps, after the last Announce and send nothing of its own before. Then every node must take the states the model gives for the RedBox's Announces, naming it as grandmaster, and every slave must use at least one RedBox Sync per interval. The RedBox's Syncs and Announces must leave both ring ports tagged with the pair's portNumber and the interlink untagged with the interlink's portNumber, byte for byte, with gapless sequenceIds and tshark reading the PTP fields and tags. Over the whole run the offset of each slave against the stopped grandmaster's true time stays below 1 µs, its time never moves back, and every node has stepped once. No port changes state twice within the holdoff.
+     - DR7
+   * - ``gen_two_step``
+     - 4
+     - Pair 0 of four nodes is a ring, and pair 1 of nodes 0 and 1 a PRP pair with both LANs cabled. Node 0 is master on its ring and LAN ports, node 1 a slave on its LAN ports and nodes 2 and 3 on the ring, all slave-only with their servos following the best-master unit. After 20 measured one-step Syncs ``GEN_CTRL.TWO_STEP`` is set. Every two-step Sync must leave each of node 0's four ports followed by its Follow_Up before the next Sync, byte for byte as the generator description gives them (tagged on the ring, unchanged on the LANs, preciseOriginTimestamp equal to the Sync's originTimestamp, zero correctionField in the Follow_Up). Nodes 1 and 3 convert the Syncs into the ring, and the model checks every port of nodes 1 to 3, with the exact correctionField of every converted copy and the step converter counters of every node. Each slave's offset against node 0 must stay within 20 ns in both modes, with one step and no Follow_Up lost in its servo. tshark reads messageType, twoStep, controlField and the preciseOriginTimestamp.
+     - Two-step generation
 
 Results
 ~~~~~~~
@@ -482,7 +495,11 @@ Results
      - offset below 1 µs, time never back
      - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 143.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
 
-Both figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``). ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+   * - ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp``, seed 1
+     - offset below 1 µs, time never back, one step per node
+     - worst 6.63, 5.92 and 4.56 ns at nodes 0, 2 and 3 (4.56 ns behind the interlink), 20 RedBox Syncs used by each slave, RedBox master 96.7 µs after the last Announce. Both fail because the RedBox steps twice (see below).
+
+The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``), and the last from ``make test``. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
@@ -491,11 +508,14 @@ Assumptions
 - Whether ``SERVO_SAMPLES`` counts a combined pair as one sample or two is not stated. The tests check it only where no pair is formed.
 - ``GEN_SYNC_SENT`` and ``GEN_ANNOUNCE_SENT`` are printed but not checked, because the register table does not say whether they count messages or frames per group.
 - The offset is measured against the primary grandmaster's true time throughout the failover, so the 150 ns lead of the backup counts as offset.
+- The ordinary clock section of the interface specification sends a pair's generator frames like host frames with ``TDEST`` of the pair, which in RedBox modes also go to the interlink. We follow the fix of DR7 instead, one frame per MASTER port in that port's format: ``bmc_redbox_gm`` requires the interlink group's frames on the interlink and none of the pair's. The specification should say so.
+- With a grandmaster gone and the new one not yet heard, whether ``BMC_GM_CHANGES`` counts the change to no grandmaster is not stated, so ``bmc_redbox_gm`` checks the grandmaster named at the end rather than the count.
+- The RedBox's time free-runs on its last rate for the timeout and holdoff before it claims, and so do the slaves until they take its Announces. With the rates found by the servos this drift is far below the bound, so the offset alone would not show a slave behind the interlink that never follows the RedBox. ``bmc_redbox_gm`` therefore also requires its best-master unit to name the RedBox and its servo to use RedBox Syncs. With the interlink left out of the RedBox's ``BMC_PORTS`` in a copy of the test, node 3 stayed LISTENING and used no Sync after the failure, while its offset drifted to 8.93 ns only.
 
 Step converter tests
 --------------------
 
-These tests live in ``dv/tb/tests/step_tests.svh``. Each checks every port against the reference model, the time order of every converted copy against its Follow_Up, and ``STEP_TIMEOUT``, ``STEP_ORPHAN`` and ``STEP_NOSLOT`` of every GMII port against the counts the model predicts. The grandmasters' correctionFields are large, of either sign, with their low 32 bits next to a carry, and the preciseOriginTimestamps sit on either side of a seconds rollover with seconds above 2^32.
+These tests live in ``dv/tb/tests/step_tests.svh`` and ``dv/tb/tests/step_interlink_tests.svh``. Each checks every port against the reference model, the time order of every converted copy against its Follow_Up, and ``STEP_TIMEOUT``, ``STEP_ORPHAN`` and ``STEP_NOSLOT`` of every GMII port against the counts the model predicts. The grandmasters' correctionFields are large, of either sign, with their low 32 bits next to a carry, and the preciseOriginTimestamps sit on either side of a seconds rollover with seconds above 2^32.
 
 .. list-table::
    :header-rows: 1
@@ -524,6 +544,14 @@ These tests live in ``dv/tb/tests/step_tests.svh``. Each checks every port again
      - 1
      - A Sync held while its egress port is taken out is released to the host alone. A Sync held while its own port is taken out gets no Follow_Up (the port receives none while out of service), reaches nobody and counts one ``STEP_TIMEOUT`` and no orphan. The commit that puts that port back stays pending until the hold time has passed. Checked directly, because the model keeps one configuration per run.
      - Step converter, special cases
+   * - ``step_interlink``
+     - 4
+     - Both pairs are rings of four. Pair 0 of node 0 is an HSR-SAN RedBox and pair 1 of node 2 an HSR-PRP RedBox, each with a two-step master on its interlink that sends 10 Syncs (a third with VLAN), each followed by its Follow_Up after 0.5 to 23 µs, and on alternate rounds a data frame of its network between the two. ``PTP_TO_HOST`` is set. Each RedBox holds the Sync, converts it at the Follow_Up and sends it into its ring tagged with the number it takes at the release, so the data frame before it has the lower number. Every port of every node against the model, with the exact correctionField of every converted copy on the ring.
+     - Step converter, R6
+   * - ``step_interlink_lost``
+     - 1
+     - Pair 0 as an HSR-SAN and pair 1 as an HSR-PRP RedBox, ``HOLD_TIME`` 6 ticks. On each interlink a Sync loses its Follow_Up while a data frame of its network goes into the ring. The Sync reaches nobody, counts ``STEP_TIMEOUT`` at the interlink and takes no number, and the same Sync sent again with its Follow_Up converts, and so does the next one. A Follow_Up of an interlink Sync that arrives on a ring port counts ``STEP_ORPHAN`` there and releases nothing, and a Follow_Up after the hold time is an orphan of the interlink. Then, four times, a ring Sync arrives on port A first (up to 20 µs before its copy on B) and its Follow_Up only on B. The interlink gets the copy converted on B exactly once, and the copy held on A reaches nobody and counts ``STEP_TIMEOUT``. Every port against the model.
+     - R6
 
 Peer delay tests
 ----------------
@@ -583,8 +611,6 @@ These cases of the design review belong to parts that are not built yet. Their r
      - Planned test
    * - R3
      - A QuadBox whose first copy of a 1,500-byte multicast ends errored. The good copy from the other port of the same ring reaches both ports of the other ring.
-   * - R6
-     - An HSR-SAN RedBox loses every Follow_Up of side A while the Syncs of side A arrive first. The interlink receives every Sync from side B. ``step_lost_follow_up`` covers the same case in HSR node mode, with the host in place of the interlink.
 
 PRP node tests
 --------------

@@ -4,6 +4,7 @@
 //   model_clock_id(mac)                       clockIdentity of a sender (EUI-64 of its address)
 //   model_make_announce(src, seq, dataset)    Announce as a grandmaster sends it
 //   model_make_gen(announce, group, seq, gen) frame the generator must send, origin zero
+//   model_make_gen_follow_up(group, seq, gen, origin)  Follow_Up of a two-step generator Sync
 //   g = new(seed); g.next()                   Gaussian of unit spread on a fixed seed
 //   gm = new(mac, epoch_ns, priority1)        grandmaster whose true time is the simulation
 //                                             time plus epoch_ns
@@ -81,6 +82,7 @@ typedef struct {
   bit [7:0]       time_source;
   bit [63:0]      clock_id;
   model_dataset_t dataset;
+  bit             two_step;        // GEN_CTRL.TWO_STEP
 } model_gen_t;
 
 // portNumber of each generator group: pair 0, pair 1, interlink 4, interlink 5
@@ -103,6 +105,7 @@ function automatic rsp_model_frame model_make_gen(bit announce, int group, bit [
   frame.put16(at + 2, 16'(length));
   frame.data[at+4] = gen.domain;
   if (announce) frame.put16(at + 6, gen.announce_flags);
+  else if (gen.two_step) frame.data[at+6] = 8'h02;
   for (int i = 0; i < 8; i++) frame.data[at+20+i] = gen.clock_id[63-8*i-:8];
   frame.put16(at + 28, model_gen_port_number(group));
   frame.put16(at + 30, seq_id);
@@ -119,6 +122,20 @@ function automatic rsp_model_frame model_make_gen(bit announce, int group, bit [
     frame.put16(at + 61, 16'd0);
     frame.data[at+63] = gen.time_source;
   end
+  return frame;
+endfunction
+
+// Follow_Up of a two-step generator Sync, with zero correction, before the tag of the egress port.
+function automatic rsp_model_frame model_make_gen_follow_up(int group, bit [15:0] seq_id,
+                                                            model_gen_t gen, bit [79:0] origin);
+  model_gen_t sync_gen = gen;
+  rsp_model_frame frame;
+  int at = ETH_HDR_BYTES;
+  sync_gen.two_step = 1'b0;
+  frame = model_make_gen(1'b0, group, seq_id, sync_gen);
+  frame.data[at] = {gen.transport, 4'h8};
+  frame.data[at+32] = 8'h02;
+  for (int i = 0; i < 10; i++) frame.data[at+34+i] = origin[79-8*i-:8];
   return frame;
 endfunction
 

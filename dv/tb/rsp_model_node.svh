@@ -756,6 +756,13 @@ class rsp_model_node;
       return;
     end
 
+    // A two-step Sync waits for its Follow_Up and takes its number at the release.
+    if (frame.is_ptp() && frame.ptp_msg() == rsp_pkg::PTP_SYNC && frame.ptp_two_step()) begin
+      rx.held = 1'b1;
+      rx.deliver_host = to_host;
+      if (stepconv.hand_over(rx)) return;
+    end
+
     // Frames without a trailer take a new number, as a host frame would
     if (to_host) add_copy(rx, rsp_pkg::HOST_PORT, 1'b1, 1'b0);
     for (int side = 0; side < 2; side++) add_ring_copy(rx, 2 * pair + side, seq, 1'b1);

@@ -277,8 +277,13 @@ class rsp_model_stepconv;
     realtime now = follow_up.end_time;
     bit [rsp_pkg::NUM_PORTS-1:0] wanted = '0;
     converted += sure;
+    if (sync.from_interlink) begin
+      release_interlink(sync, follow_up, sure);
+      return;
+    end
     if (sync.ring_out >= 0) wanted[sync.ring_out] = 1'b1;
     if (sync.deliver_host) wanted[rsp_pkg::HOST_PORT] = 1'b1;
+    if (sync.deliver_interlink) wanted[node.interlink_of(node.pair_of(sync.port))] = 1'b1;
     for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin
       bit unsure;
       if (!wanted[p]) continue;
@@ -290,6 +295,31 @@ class rsp_model_stepconv;
         add_copy(sync, follow_up, p, 1'b0);
       end
     end
+  endfunction
+
+  // A Sync from a RedBox interlink takes the node's next sequence number at its release and is
+  // registered like a host frame. Its ring copies are tagged and leave one-step, and the host gets
+  // it as received. A Sync that expired took no number.
+  function void release_interlink(rsp_model_rx sync, rsp_model_rx follow_up, bit sure);
+    int pair = node.pair_of(sync.port);
+    realtime now = follow_up.end_time;
+    if (sync.deliver_host) add_copy(sync, follow_up, rsp_pkg::HOST_PORT, sure);
+    for (int side = 0; side < 2; side++) begin
+      int port = 2 * pair + side;
+      int count = node.expected.size();
+      rsp_model_release item = new();
+      node.add_ring_copy(sync, port, node.seq, sure);
+      if (node.expected.size() == count) continue;
+      item.exp = node.expected[$];
+      model_ptp_set_two_step(item.exp.frame, 1'b0);
+      model_ptp_put80(item.exp.frame, PTP_BODY_OFFSET, model_ptp_body_time(follow_up.frame));
+      item.exp.in_corr = sync.frame.ptp_correction() + follow_up.frame.ptp_correction();
+      item.follow_up   = follow_up;
+      releases.push_back(item);
+    end
+    node.count_unique(sync.port, sure, 1'b1, 1'b1);
+    node.register(pair, sync.frame.src(), node.seq, 1'b1, now);
+    node.seq++;
   endfunction
 
   // GMII copies leave one-step with the Follow_Up folded in, the host gets the Sync as received.

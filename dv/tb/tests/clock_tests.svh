@@ -406,3 +406,51 @@ endtask
 task automatic test_oc_failover();
   oc_failover_run(100, 100);
 endtask
+
+// OC_FIRST_PAIR
+// Both copies of every Sync reach the two ring ports within one line clock of each other, the
+// first one included, as they do at a node halfway round a ring from its grandmaster. The servo
+// must step the PTP time once, at the first of them, and the time must never move back.
+task automatic test_oc_first_pair();
+  localparam int Syncs = 12;
+  rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd100);
+  rsp_model_pkg::rsp_model_ring ring = new(0, 64'(rsp_tb_env::seed));
+  clock_path_t no_hops;
+  longint steps;
+  longint ptp_ns;
+  longint last_ptp_ns = -1;
+  int moved_back = 0;
+  real offset;
+  real worst = 0.0;
+  realtime start;
+
+  clock_start(CLOCK_CORE_PPM);
+  clock_servo(SERVO_ENABLE | SERVO_STEP | (32'h03 << SERVO_PORTS_LSB), gm.clock_id);
+  start = (real'(longint'($realtime / 1us)) + 2.0) * 1us;
+  for (int n = 0; n < Syncs; n++) begin
+    realtime sent_at = start + n * CLOCK_INTERVAL;
+    rsp_model_pkg::rsp_model_frame sync;
+    bit [15:0] hsr_seq;
+    clock_wait_until(sent_at);
+    sync = gm.sync(sent_at);
+    hsr_seq = gm.hsr_seq++;
+    fork
+      clock_deliver(ring, sync, sent_at, 0, no_hops, hsr_seq);
+      clock_deliver(ring, sync, sent_at, 1, no_hops, hsr_seq);
+    join_none
+    clock_wait_until(sent_at + CLOCK_SNAP_AT);
+    clock_offset(gm, offset, ptp_ns);
+    if (ptp_ns <= last_ptp_ns) moved_back++;
+    last_ptp_ns = ptp_ns;
+    if (n > 0 && (offset > worst || -offset > worst)) worst = offset < 0 ? -offset : offset;
+  end
+  clock_read(REG_SERVO_STEPS, steps);
+  #20us;
+  clock_check_arrivals();
+  $display("MEASURE oc_first_pair %0d steps, worst offset %0.2f ns after the first Sync", steps,
+           worst);
+  rsp_tb_env::check(steps == 1, $sformatf("%0d steps of the PTP time, one expected", steps));
+  rsp_tb_env::check(moved_back == 0, $sformatf(
+                    "the PTP time moved back at %0d snapshots", moved_back));
+  rsp_tb_env::check(worst < CLOCK_LIMIT_NS, $sformatf("offset reached %0.1f ns", worst));
+endtask

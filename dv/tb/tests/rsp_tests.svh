@@ -22,6 +22,8 @@
 `include "tests/clock_tests.svh"
 `include "tests/bmc_tests.svh"
 `include "tests/gen_tests.svh"
+`include "tests/gm_tests.svh"
+`include "tests/step_interlink_tests.svh"
 `include "tests/sup_tests.svh"
 `include "tests/quadbox_smoke.svh"
 `include "tests/commit_sweep_tests.svh"
@@ -88,6 +90,7 @@ function automatic bit select_test(string name);
     "redbox_proxy_table": rsp_tb_env::budget = 3_000_000;
     "ring_two_step": rsp_tb_env::budget = 100_000;
     "oc_sync_pairs": rsp_tb_env::budget = 1_200_000;
+    "oc_first_pair": rsp_tb_env::budget = 200_000;
     "oc_accuracy": rsp_tb_env::budget = 25_000_000;
     "oc_failover_quick": rsp_tb_env::budget = 1_200_000;
     "oc_failover": rsp_tb_env::budget = 4_000_000;
@@ -96,12 +99,17 @@ function automatic bit select_test(string name);
     "gen_flood": rsp_tb_env::budget = 300_000;
     "gen_two_step_smoke": rsp_tb_env::budget = 300_000;
     "gen_two_step_slave": rsp_tb_env::budget = 600_000;
+    "bmc_redbox_gm": rsp_tb_env::budget = 800_000;
+    "bmc_redbox_gm_prp": rsp_tb_env::budget = 800_000;
+    "gen_two_step": rsp_tb_env::budget = 800_000;
     "sup_smoke": rsp_tb_env::budget = 400_000;
     "step_ring": rsp_tb_env::budget = 200_000;
     "step_both_copies": rsp_tb_env::budget = 200_000;
     "step_lost_follow_up": rsp_tb_env::budget = 500_000;
     "step_timeouts": rsp_tb_env::budget = 1_600_000;
     "step_port_out": rsp_tb_env::budget = 300_000;
+    "step_interlink": rsp_tb_env::budget = 300_000;
+    "step_interlink_lost": rsp_tb_env::budget = 300_000;
     "pdelay_peers": rsp_tb_env::budget = 300_000;
     "pdelay_lost": rsp_tb_env::budget = 400_000;
     "pdelay_ring": rsp_tb_env::budget = 300_000;
@@ -178,6 +186,7 @@ task automatic run_test(string name);
     "redbox_proxy_table": test_redbox_proxy_table();
     "ring_two_step": test_ring_two_step();
     "oc_sync_pairs": test_oc_sync_pairs();
+    "oc_first_pair": test_oc_first_pair();
     "oc_accuracy": test_oc_accuracy();
     "oc_failover_quick": test_oc_failover_quick();
     "oc_failover": test_oc_failover();
@@ -186,12 +195,17 @@ task automatic run_test(string name);
     "gen_flood": test_gen_flood();
     "gen_two_step_smoke": test_gen_two_step_smoke();
     "gen_two_step_slave": test_gen_two_step_slave();
+    "bmc_redbox_gm": test_bmc_redbox_gm();
+    "bmc_redbox_gm_prp": test_bmc_redbox_gm_prp();
+    "gen_two_step": test_gen_two_step();
     "sup_smoke": test_sup_smoke();
     "step_ring": test_step_ring();
     "step_both_copies": test_step_both_copies();
     "step_lost_follow_up": test_step_lost_follow_up();
     "step_timeouts": test_step_timeouts();
     "step_port_out": test_step_port_out();
+    "step_interlink": test_step_interlink();
+    "step_interlink_lost": test_step_interlink_lost();
     "pdelay_peers": test_pdelay_peers();
     "pdelay_lost": test_pdelay_lost();
     "pdelay_ring": test_pdelay_ring();
