@@ -299,6 +299,8 @@ An end-time response can defer candidates that another copy of the frame still h
 
 Parking happens only in a QuadBox, where the ports of the other ring are candidates of the copies from both ports of a ring. A decision parks only when its copy's header came after that of the copy holding the port and its end came first. Copies of one frame have the same length, so both started within the clock drift of a frame time plus a few cycles of record order, and both end within a few tens of nanoseconds. A port therefore has at most one parked decision, which is woken by the end of the holding copy before the port can end another frame, and the port of the holding copy has none. At most three decisions of the four ring ports park at once, so four slots are enough for the rules built now.
 
+A parked decision never needs a later frame to go on. The copy that holds its port had its header decided and its end not yet, and that copy's own end-time response (END, or UNDO when it ends errored) is one of the responses that wake. Every parked decision is therefore asked again after the end of the copy it waits for has been decided, whatever else the switch receives. A woken decision waits only for the issue stage, behind at most the job already there and the other woken decisions, each held until the table takes its request and a request context is free. The checker allows 64 cycles from the wake to the retry being taken, and the unit tests measured at most 6.
+
 A parked decision is counted when it is finally decided. At its first response it counts ``unique_rx`` only when a counted port was already granted. Otherwise it keeps the counted ports in its slot (``count``) and its last retry counts ``unique_rx`` or ``dup_rx``. A decision that finds no slot counts at once.
 
 The grants and defers of a header-time request are written back per port when the sequencer takes its response. The issue stage also keeps the header-time reservation of each port. The end-time job of a cut-through frame takes from them whether a counted port was granted (``hdr_unique``) or had credit (``hdr_credit``) at the header, because in a QuadBox the copies into the other ring are granted there. An end-time job of the same frame waits in the issue stage until then. This only happens when the end record follows its header within the table latency, which a GMII frame long enough to be cut through never does.
@@ -373,7 +375,7 @@ The committed tests of forwarding are the top-level tests and the two unit testb
    * - 19 one-line faults put in the RTL by hand
      - 16 caught at once; the arbiter's record order, the ``drop_credit`` count and the trailer LAN survived until the stimulus was widened, and all 19 are caught now
 
-A directed testbench in ``dv/unit/fwd_park`` drives records into the unit and answers its requests from a script, so that waits can be placed at will. It checks a decision parked by a good end and granted after the other copy's UNDO (``undo_wakes``), one woken by an unrelated end, parked again, and closed with its reservation returned after the other copy's good END (``wait_again``), and five decisions waiting at once, of which one finds no slot (``slots_full``). The bound checker runs in it, and it passes in the simulator and in Verilator (``--binary --timing --assert``).
+A directed testbench in ``dv/unit/fwd_park`` drives records into the unit and answers its requests from a script, so that waits can be placed at will. It checks a decision parked by a good end and granted after the other copy's UNDO (``undo_wakes``), one woken by an unrelated end, parked again, and closed with its reservation returned after the other copy's good END (``wait_again``), and five decisions waiting at once while the frame whose UNDO frees their ports is open, of which one finds no slot (``slots_full``). The bound checker runs in it, and it passes in the simulator and in Verilator (``--binary --timing --assert``).
 The RedBox rules were added later and are not in the scratch testbench. They are covered by the top-level test ``redbox_smoke`` on one switch, which plays the ring, the SAN and the PRP LAN from the PHY models and compares every frame that leaves a port with bytes it builds itself from the frame formats of the interface specification. In HSR-SAN mode on pair 0 it sends a SAN unicast, a SAN group frame and a SAN frame for the node on the interlink, a ring unicast to the learned proxy node from both sides, a ring frame from the proxy node and a ring group frame from both sides, and a short host frame. It checks the sequence numbers and paths of the inserted tags, the interlink and host copies, originator removal, ``UNIQUE``, ``DUPLICATE`` and ``OWN``, and the proxy entry and learn counters over APB. A commit back to HSR node mode must then remove the entry, and a frame from the former proxy must cross the ring. In HSR-PRP mode on pair 1 (LAN B, network 3) it checks a trailer's number kept in the tag with path 0x7, the node's number for a frame without a trailer, ``WRONG_LAN``, a ring frame leaving the interlink with a LAN B trailer, a ring frame of network 3 kept off the interlink, and a short host frame padded before its tag and its trailer. Six one-line faults put into a copy of ``rsp_fwd_rules.sv`` (proxy originator, proxy sole destination, the network check, interlink counting, a sequence number taken by a frame for the node, host frames to the interlink) all fail the test.
 
 The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which connects the unit to the duplicate table of the design and drives header and end records on all four ring ports and the host port. The expected destinations of a first copy are computed in the testbench from the table of the interface specification, section Forwarding in QuadBox mode, and the expectations of later copies follow its duplicate-table rules step by step. Every test resets the unit and the table.
@@ -403,11 +405,13 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
      - host frames for each pair go to that pair only, tagged with the node's numbers and paths, and come back as own
    * - ``credit``
      - a port of the other ring without credit counts ``drop_credit``, and a frame whose counted ports all lack credit counts neither ``unique_rx`` nor ``dup_rx``
+   * - ``ends_together``
+     - pair 0 as an HSR-SAN RedBox, two tagged group frames of different keys on ports 0 and 1 with their headers in one cycle and their ends 0 to 3 cycles apart in either order, the queue taking an enqueue in every cycle or in every other cycle. Each frame goes to the other ring port by cut-through and to the host and the interlink (``FMT_TAG_DEL``, stored) once, counts ``unique_rx`` once and reports ``done`` once, and its last end-time copy is queued within 32 cycles of its end record with no later record driven
    * - ``random``
      - 400 keys, each with one to four copies on distinct ring ports, headers and ends in random order, one copy in five errored, ports and the host without credit at random, cut-through on or off, group, unicast, node and Sync frames. A model of the port states in the testbench predicts every copy of every key and the ``unique_rx``, ``dup_rx``, ``err_rx`` and ``drop_credit`` counts after each key. When two waiting decisions of one key want the same port at one wake, either may take it, and such a key is checked for its totals per port only.
 
-All eleven pass in the simulator with the checkers of forwarding and the table bound, and in Verilator (``--binary --timing --assert``, random initial state). In ``random`` 383 keys were checked in full, 17 for their totals, and 61 made a decision wait in the simulator, and 386, 14 and 52 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. Faults put into copies of the unit are all caught: no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
+All twelve pass in the simulator with the checkers of forwarding and the table bound, and in Verilator (``--binary --timing --assert``, random initial state). In ``random`` 383 keys were checked in full, 17 for their totals, and 61 made a decision wait in the simulator, and 386, 14 and 52 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record in both simulators. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
 
 At the top level ``quadbox_smoke`` runs one switch with every GMII port in QuadBox mode and compares every frame that leaves a port with bytes it builds from the frame formats of the interface specification. It sends a 1,486-byte group frame from ring 1 (the other ring 1 port and both ring 2 ports get it with its tag unchanged, each within 1 µs SFD to SFD, the host once) and its second copy (nowhere), a unicast from port 1 and the same frame back round ring 2 (discarded), a ring 2 frame for the node, an untagged group frame, an own frame, a host frame for pair 1 (ring 2 only, tagged with the node's first number), frames on both interlinks (dropped), a one-step Sync from port 0 (correctionField of each of the three copies within 5 ns of the SFD-to-SFD time plus ``LINK_DELAY``, every other byte unchanged), a two-step Sync with its Follow_Up on port 1 (converted copies to ports 0, 2 and 3, the Follow_Up nowhere) and one supervision round of both pairs (each pair's own frame on its own ring only). It also checks ``UNIQUE``, ``DUPLICATE``, ``OWN``, ``ERRORED``, ``DROP_CREDIT``, ``SUP_SENT0`` and ``SUP_SENT1``. The forwarding unit of the tree before the QuadBox rules fails it at the ring 2 copies, and the supervision generator before QuadBox supervision fails its supervision round.
 
-The checker asserts that no copy goes to its ingress port, no ring copy is queued for a frame received from the node address, every granted port is queued exactly once and no other, no port gets two copies of a frame, reservations are only made with credit and balance to zero when idle, every enqueued copy is counted before ``done``, ``done`` comes once per admitted frame, responses return in tag order, and requests and enqueues hold while they wait.
+The checker asserts that no copy goes to its ingress port, no ring copy is queued for a frame received from the node address, every granted port is queued exactly once and no other, no port gets two copies of a frame, reservations are only made with credit and balance to zero when idle, every enqueued copy is counted before ``done``, ``done`` comes once per admitted frame, responses return in tag order, and requests and enqueues hold while they wait. For parked decisions it asserts that none is left waiting unwoken while every end taken is parked and no frame is between its header and its end (``a_park_not_orphaned``), since then no copy is left whose end could wake it, and that a woken decision is retried within 64 cycles (``a_retry_bound``). Both fire in the unit testbenches of forwarding when a copy of the unit takes no wake from an UNDO, or retries a woken decision only in a cycle with a further wake.

@@ -816,6 +816,7 @@ Every setting that changes how a port handles frames sits in the port's shadow s
 
 - Each named port copies its whole shadow set to its active set in one cycle, at its next ingress frame boundary, or at once when its receive side is idle. The commit is atomic per port and not across ports.
 - A frame is handled wholly under the set that was active when its first word reached the classifier, whatever the port adopts later.
+- A port whose new set clears ``ENABLE`` finishes the frame it is sending, and every copy still queued for it is dropped and counted in its ``DROP_FLUSH``, as is every copy queued for it later. A frame counts as being sent from the core cycle in which the port's egress reader takes it from the queue. On a GMII port the reader takes the next frame only after it has read the frame ahead whole and the port's transmit FIFO holds at most 3 words (24 bytes) of it. This falls 270 to 430 ns before the last byte of the frame ahead leaves the port, or later when the next frame is queued later. A commit that takes the port out in the last 270 ns of the frame on the wire therefore never drops the frame queued behind it, one that takes it out more than 430 ns before its last byte always does, and in between each frame behind is either sent whole or counted, never both. On the host port the reader takes the next frame as soon as it has read the frame ahead.
 - The port keeps its previous set until every frame that started under it has had its last decision. Until then a further commit of the port stays pending.
 - A shadow write to a port whose commit is pending is refused with ``PSLVERR`` and changes nothing.
 - The 2-bit epoch of a domain advances when a commit changes its mode, node address or QuadBox membership. After every port of the domain has retired its previous set, the duplicate table removes entries of the old epoch, and a later commit to the domain stays pending until that is done.
@@ -841,7 +842,7 @@ Where requests meet
    * - copies of one frame arriving on A and B at once
      - the table serves them in a fixed order (lower port first), and exactly one is delivered to the host
    * - good end of a held copy while the copy that holds its port is still being received
-     - the held copy keeps its queue reservation and waits, and it asks the table again after the next end of any frame has been decided. It is sent once the earlier copy has ended errored, and dropped for that port if the earlier copy ended good. At most four such copies wait at once, and a fifth is dropped for its waiting ports
+     - the held copy keeps its queue reservation and waits, and it asks the table again after the next end of any frame has been decided. The end of the copy it waits for is such an end, so it never waits for a frame that has not started. It is sent once the earlier copy has ended errored, and dropped for that port if the earlier copy ended good. At most four such copies wait at once, and a fifth is dropped for its waiting ports
    * - host frame and generator frame ready at one frame boundary
      - the generator frame goes first
    * - Pdelay_Resp and Pdelay_Req of peer delay ready at one time

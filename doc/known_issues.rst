@@ -39,8 +39,6 @@ Failing tests
      - Failure
    * - ``oc_first_pair``, ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``gen_two_step``
      - The servo steps the PTP time twice when both copies of its first Sync reach it within a few core cycles, which happens at a node halfway round the ring from its grandmaster and at a PRP pair with equal cables. ``SERVO_STEPS`` reads 2 and the servo checker's ``a_step_unacquired`` fires. The rule is one step at the first acquisition after reset. Every other check of these tests passes.
-   * - ``redbox_ends_together``
-     - Pair 0 is an HSR-SAN RedBox and two tagged group frames with different keys end on ports 0 and 1 in the same receive clock edge. The interlink copy of the frame from port 1 leaves only after the next frame's end has been decided, so the last pair's copy never leaves. The forwarding rules say each frame goes to the interlink once, at its own good end.
 
 Weaknesses
 ----------
@@ -94,3 +92,7 @@ Weaknesses
      - Forwarding and the duplicate table together were too large for the prover within the time of ``make formal``. Across copies the rule rests on the duplicate-table proofs and the simulation checkers.
    * - The drain check of the queues uses readers that are ready in every cycle, and no proof covers a reader that stalls forever.
      - Losing nothing is a liveness property. The bound of 40 cycles without an enqueue only fits a pool of four entries.
+   * - The port-disable boundary of the interface specification (a frame counts as being sent from the cycle its egress reader takes it, 270 to 430 ns before the last byte of the frame ahead) was measured by a probe run, not by a committed test.
+     - ``commit_every_tx_cycle`` checks that every frame behind is either sent whole or counted, which holds on either side of the window, but not where the window lies.
+   * - The bound of 64 cycles within which a woken parked decision is asked again is checked by an assertion of the forwarding checker in simulation, not proved.
+     - A full request queue under heavy load could in principle stretch it. The worst wait seen in the unit tests is 6 cycles.

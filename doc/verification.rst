@@ -769,9 +769,9 @@ A maximum-size frame is not swept. Its transmission would take about 4,900 trial
      - as for 64 bytes, with the frame behind sent from cycle 698 (the last 303 ns of the first frame)
    * - ``redbox_ends_together``
      - 16 pairs
-     - fails, see below
+     - pass
 
-The receive sweep of the HSR-SAN RedBox found a fault outside the commit logic. When two ring frames with different keys start on ports 0 and 1 of an HSR-SAN RedBox at the same receive edge, so that their ends are decided together, the interlink copy of the frame from port 1 does not leave with the other copies. It leaves only after the end of a later frame, and the copy of the last pair had not left when the test ended (``TX_FRAMES`` of port 4 counts 31 for 32 copies). ``redbox_ends_together`` checks 16 such pairs of 64 and 200 bytes and fails in 15 of them, and the receive sweeps send their new frame a microsecond after the copy to keep the two apart.
+``redbox_ends_together`` sends pairs of group frames with different keys on both ring ports of an HSR-SAN RedBox at the same receive edge, so that their ends are decided together. Both interlink copies of a pair leave one after the other on the 1 Gb/s interlink, so the test counts the copies 5 µs after the ends, when the second copy of a 200-byte pair has left.
 
 Assumptions
 ~~~~~~~~~~~

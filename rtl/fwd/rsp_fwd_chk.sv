@@ -3,45 +3,49 @@ module rsp_fwd_chk
   import rsp_pkg::*;
   import rsp_fwd_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic       [NUM_PORTS-1:0]                 hdr_valid,
-    input logic       [NUM_PORTS-1:0]                 hdr_ready,
-    input hdr_rec_t                                   hdr_rec    [NUM_PORTS],
-    input logic       [NUM_PORTS-1:0]                 end_valid,
-    input logic       [NUM_PORTS-1:0]                 end_ready,
-    input end_rec_t                                   end_rec    [NUM_PORTS],
-    input cfg_port_t                                  sets       [NUM_PORTS][2],
-    input logic       [NUM_PORTS-1:0][NUM_QCLASS-1:0] credit,
-    input logic                                       rsv_valid,
-    input port_mask_t                                 rsv_mask,
-    input qclass_e                                    rsv_class,
-    input logic                                       unrsv_valid,
-    input port_mask_t                                 unrsv_mask,
-    input qclass_e                                    unrsv_class,
-    input logic                                       enq_valid,
-    input logic                                       enq_ready,
-    input enq_t                                       enq_entry,
-    input logic                                       req_valid,
-    input logic                                       req_ready,
-    input dup_req_t                                   req,
-    input logic                                       rsp_valid,
-    input logic       [DUP_TAG_W-1:0]                 rsp_tag,
-    input logic                                       copy_valid,
-    input handle_t                                    copy_handle,
-    input logic       [   PORT_W-1:0]                 copy_add,
-    input logic                                       copy_done,
-    input logic                                       ctx_pop,
-    input logic                                       ctx_req,
-    input port_mask_t                                 ctx_rsv,
-    input port_mask_t                                 ctx_grant,
-    input logic       [NUM_PORTS-1:0][           1:0] inflight,
-    input logic                                       hold_take,
-    input logic                                       rel_take,
-    input logic                                       idle
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic       [ NUM_PORTS-1:0]                 hdr_valid,
+    input logic       [ NUM_PORTS-1:0]                 hdr_ready,
+    input hdr_rec_t                                    hdr_rec    [NUM_PORTS],
+    input logic       [ NUM_PORTS-1:0]                 end_valid,
+    input logic       [ NUM_PORTS-1:0]                 end_ready,
+    input end_rec_t                                    end_rec    [NUM_PORTS],
+    input cfg_port_t                                   sets       [NUM_PORTS][2],
+    input logic       [ NUM_PORTS-1:0][NUM_QCLASS-1:0] credit,
+    input logic                                        rsv_valid,
+    input port_mask_t                                  rsv_mask,
+    input qclass_e                                     rsv_class,
+    input logic                                        unrsv_valid,
+    input port_mask_t                                  unrsv_mask,
+    input qclass_e                                     unrsv_class,
+    input logic                                        enq_valid,
+    input logic                                        enq_ready,
+    input enq_t                                        enq_entry,
+    input logic                                        req_valid,
+    input logic                                        req_ready,
+    input dup_req_t                                    req,
+    input logic                                        rsp_valid,
+    input logic       [ DUP_TAG_W-1:0]                 rsp_tag,
+    input logic                                        copy_valid,
+    input handle_t                                     copy_handle,
+    input logic       [    PORT_W-1:0]                 copy_add,
+    input logic                                        copy_done,
+    input logic                                        ctx_pop,
+    input logic                                        ctx_req,
+    input port_mask_t                                  ctx_rsv,
+    input port_mask_t                                  ctx_grant,
+    input logic       [ NUM_PORTS-1:0][           1:0] inflight,
+    input logic                                        hold_take,
+    input logic                                        rel_take,
+    input logic                                        idle,
+    input logic       [PARK_SLOTS-1:0]                 park_slots,
+    input logic       [PARK_SLOTS-1:0]                 park_woken
 );
 
   localparam int CountW = 8;
+  localparam int RETRY_BOUND = 64;  // cycles a woken decision may wait for the issue stage
+  localparam int AgeW = $clog2(RETRY_BOUND + 1);
 
   // FRAME TRACKING
   logic own_of[NUM_CELLS];  // received on a ring port from this node
@@ -194,6 +198,41 @@ module rsp_fwd_chk
     end
   end
 
+  // PARKED DECISIONS
+  logic [$clog2(PARK_SLOTS):0] parked;
+  logic [AgeW-1:0] woken_age[PARK_SLOTS];
+  logic orphaned;
+
+  always_comb begin
+    parked = '0;
+    for (int s = 0; s < PARK_SLOTS; s++) begin
+      parked = parked + ($clog2(PARK_SLOTS) + 1)'(park_slots[s]);
+    end
+  end
+
+  // Every end taken is parked and no frame is between its header and its end, so no copy is
+  // left that could end and wake a decision still waiting.
+  assign orphaned = (park_slots & ~park_woken) != '0 && port_open == '0 && !end_take &&
+      ends_open == CountW'(parked);
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < PARK_SLOTS; s++) begin
+      if (!rst_n || !(park_slots[s] && park_woken[s])) begin
+        woken_age[s] <= '0;
+      end else if (woken_age[s] != '1) begin
+        woken_age[s] <= woken_age[s] + 1'b1;
+      end
+    end
+  end
+
+  a_park_not_orphaned :
+  assert property (@(posedge clk) disable iff (!rst_n) !orphaned);
+
+  for (genvar s = 0; s < PARK_SLOTS; s++) begin : g_retry
+    a_retry_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) woken_age[s] < AgeW'(RETRY_BOUND));
+  end
+
   // HANDSHAKES
   a_enq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -312,5 +351,7 @@ bind rsp_fwd rsp_fwd_chk u_fwd_chk (
     .inflight   (inflight),
     .hold_take  (hold_o.hold_valid && hold_o.hold_ready),
     .rel_take   (hold_o.rel_valid && hold_o.rel_ready),
-    .idle       (idle)
+    .idle       (idle),
+    .park_slots (u_park.valid),
+    .park_woken (u_park.woken)
 );

@@ -472,7 +472,7 @@ task automatic test_redbox_ends_together();
     ring_b.send(from_b);
     ring_a.wait_idle(20_000);
     ring_b.wait_idle(20_000);
-    sweep_settle(0, 2000);
+    sweep_settle(0, 5000);
     counts[0] = sweep_good_copies(ring_b, first_b, ring_b.received.size(), from_a.data, errored);
     counts[1] = sweep_good_copies(ring_a, first_a, ring_a.received.size(), from_b.data, errored);
     counts[2] = sweep_good_copies(link, first_link, link.received.size(), padded(untagged(from_a)),

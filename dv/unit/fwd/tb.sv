@@ -1,4 +1,4 @@
-// Testbench of the QuadBox rules of forwarding with the duplicate table of the design.
+// Testbench of forwarding with the duplicate table of the design, mostly its QuadBox rules.
 
 module tb;
   import rsp_pkg::*;
@@ -122,9 +122,15 @@ module tb;
     end
   end
 
+  bit enq_half = 1'b0;  // the queue takes one enqueue every other cycle
+
   initial begin
     quadbox_config(1'b1);
     enq.ready = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    enq.ready <= enq_half ? !enq.ready : 1'b1;
   end
 
   // STEP CONVERTER STAND-IN
@@ -174,9 +180,18 @@ module tb;
   int credit_count[NUM_PORTS];
   int sup_count[NUM_PORTS];
 
+  int   cycle = 0;
+  int   enq_cycles[$];  // cycle of each entry of enqueued
+  int   end_cycle[NUM_PORTS];  // last end record taken
+
+  always @(negedge clk) cycle++;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (enq.valid && enq.ready) enqueued.push_back(enq.entry);
+      if (enq.valid && enq.ready) begin
+        enqueued.push_back(enq.entry);
+        enq_cycles.push_back(cycle);
+      end
       if (copy.valid) copies.push_back('{copy.handle, copy.add, copy.done});
       for (int p = 0; p < NUM_PORTS; p++) begin
         unique_count[p] += int'(evt[p].unique_rx);
@@ -191,6 +206,7 @@ module tb;
 
   function automatic void clear_logs();
     enqueued.delete();
+    enq_cycles.delete();
     copies.delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       unique_count[p] = 0;
@@ -263,6 +279,12 @@ module tb;
     assign fin[p].valid = end_valid_r[p];
     assign fin[p].rec = end_rec_r[p];
     assign end_ready_w[p] = fin[p].ready;
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && end_valid_r[p] && end_ready_w[p]) end_cycle[p] = cycle;
+    end
   end
 
   initial begin
@@ -1115,6 +1137,94 @@ module tb;
     end_test(start);
   endtask
 
+  // Pair 0 as an HSR-SAN RedBox with its interlink on port 4
+  task automatic redbox_config();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        cfg.set[p][s].mode = (p == 0 || p == 1 || p == 4) ? MODE_HSR_SAN : MODE_HSR;
+      end
+    end
+  endtask
+
+  // Two tagged group frames of different keys on both ring ports of an HSR-SAN RedBox, with
+  // headers in one cycle and ends up to three cycles apart in either order. Each goes to the
+  // other ring port at its header, and to the host and the interlink at its own end, without any
+  // later record. The queue takes an enqueue in every cycle or in every other cycle.
+  localparam int END_BOUND = 32;  // cycles from an end record taken to its last copy queued
+
+  task automatic test_ends_together();
+    int     start;
+    int     round = 0;
+    int     worst = 0;
+    frame_d f[2];
+    start_test("ends_together", start);
+    redbox_config();
+
+    for (int half = 0; half < 2; half++) begin
+      enq_half = half[0];
+      for (int gap = -3; gap <= 3; gap++) begin
+        int unique_before[2];
+        for (int side = 0; side < 2; side++) begin
+          f[side] = ring_frame(side, 100 + 2 * round + side, GROUP, 16'h100 + 16'(2 * round + side));
+          unique_before[side] = unique_count[side];
+        end
+        fork
+          put_header(f[0]);
+          put_header(f[1]);
+        join
+        settle();
+        fork
+          begin
+            repeat (gap < 0 ? -gap : 0) @(negedge clk);
+            put_end(f[0], 1'b0);
+          end
+          begin
+            repeat (gap > 0 ? gap : 0) @(negedge clk);
+            put_end(f[1], 1'b0);
+          end
+        join
+        repeat (4 * END_BOUND) @(posedge clk);
+
+        for (int side = 0; side < 2; side++) begin
+          handle_t handle = f[side].handle;
+          enq_t    link_copy = entry_of(handle, 4);
+          int      last = -1;
+          check(sent_to(handle) == (bit_of(side ^ 1) | bit_of(4) | bit_of(HOST_PORT)), $sformatf(
+                "gap %0d, half rate %0b: frame from port %0d sent to %b", gap, enq_half, side,
+                sent_to(handle)));
+          check(copies_of(handle) == $countones(sent_to(handle)), "a port got two copies");
+          check(done_count(handle) == 1 && added(handle) == 3, $sformatf(
+                "frame from port %0d: %0d done, %0d copies reported", side, done_count(handle),
+                added(handle)));
+          check(link_copy.action.fmt == FMT_TAG_DEL && link_copy.qclass == QC_RING &&
+                !link_copy.action.cut_through && link_copy.action.len == flen_t'(FRAME_LEN),
+                $sformatf("interlink copy of port %0d: fmt %s class %s", side,
+                          link_copy.action.fmt.name(), link_copy.qclass.name()));
+          check(entry_of(handle, side ^ 1).action.cut_through, "ring copy not cut through");
+          check(unique_count[side] == unique_before[side] + 1, $sformatf(
+                "UNIQUE of port %0d moved by %0d", side, unique_count[side] - unique_before[side]));
+          foreach (enqueued[i]) begin
+            if (enqueued[i].handle == handle && !enqueued[i].action.cut_through) begin
+              last = enq_cycles[i] > last ? enq_cycles[i] : last;
+            end
+          end
+          check(last >= 0 && last - end_cycle[side] <= END_BOUND, $sformatf(
+                "gap %0d, half rate %0b: last end-time copy of port %0d queued %0d cycles after its end",
+                gap, enq_half, side, last - end_cycle[side]));
+          if (last - end_cycle[side] > worst) worst = last - end_cycle[side];
+        end
+        check(dut.idle && inflight == '0, $sformatf("gap %0d: forwarding not idle", gap));
+        check(dup_count[0] == 0 && dup_count[1] == 0 && credit_count[0] == 0 && credit_count[1] == 0,
+              "DUPLICATE or DROP_CREDIT counted");
+        round++;
+      end
+    end
+    enq_half = 1'b0;
+    $display("ends_together: %0d pairs, last end-time copy at most %0d cycles after its end",
+             round, worst);
+    end_test(start);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1129,6 +1239,7 @@ module tb;
     test_held_sync();
     test_host_pair();
     test_credit();
+    test_ends_together();
     void'($urandom(32'd11));
     test_random(400);
     $display("%0d checks", checks);

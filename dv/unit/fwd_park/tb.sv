@@ -475,6 +475,11 @@ module tb;
     int served;
     start_test("slots_full", start);
 
+    // The frame whose undo frees the ports is open while the five wait, as a holding copy is.
+    expect_request(DUP_HDR, key_of(16'h0500), bit_of(1), '0, 1'b0, bit_of(1), '0);
+    put_header(0, 11'd50, 16'h0500);
+    settle();
+
     for (int f = 0; f < 5; f++) begin
       dup_key_t key = key_of(16'h0400 + 16'(f));
       int port = (f % 2 == 0) ? 1 : 3;
@@ -495,8 +500,6 @@ module tb;
       int port = (f % 2 == 0) ? 1 : 3;
       retry_policy[key_of(16'h0400 + 16'(f))] = '{bit_of(port - 1), '0};
     end
-    expect_request(DUP_HDR, key_of(16'h0500), bit_of(1), '0, 1'b0, bit_of(1), '0);
-    put_header(0, 11'd50, 16'h0500);
     expect_request(DUP_UNDO, key_of(16'h0500), '0, bit_of(1), 1'b0, '0, '0);
     put_end(0, 11'd50, 1'b1, 120);
     settle();
