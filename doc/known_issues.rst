@@ -96,3 +96,5 @@ Weaknesses
      - ``commit_every_tx_cycle`` checks that every frame behind is either sent whole or counted, which holds on either side of the window, but not where the window lies.
    * - The bound of 64 cycles within which a woken parked decision is asked again is checked by an assertion of the forwarding checker in simulation, not proved.
      - A full request queue under heavy load could in principle stretch it. The worst wait seen in the unit tests is 6 cycles.
+   * - With two QuadBoxes on the same two rings and a link broken in one ring, a frame that one QuadBox's host sends into the other ring is lost to the nodes that only the sender itself could reach across the break (``quadbox_r4``).
+     - The frame enters the broken ring only through the other QuadBox, and its copy that comes round to the sender is removed there as its own. The host chooses one ring for each frame. Whether a QuadBox's host frames should go into both rings, or its own frames be passed on when they come back from the other ring, is open. ``quadbox_r4`` leaves these frames out of its count at the cut-off node and still checks them port by port against the model.

@@ -235,19 +235,22 @@ Two exceptions follow from the PTP key, which holds the path identifier. The hos
 
 Residence and latency are both taken between the timestamp points of the specification, which the PHY models record (the rising edge that samples the SFD on receive, the edge that starts driving it on transmit). The board also writes an expectation file for every transmit pcap, with the HSR tag fields, the PRP trailer fields, the VLAN identifier and the PTP header fields of each matched frame, for ``check_pcap.py``. Trailer fields are written only for IPv4 frames, because tshark finds a trailer only behind a payload whose length it knows.
 
-The model covers HSR node mode and both RedBox modes on both pairs, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model PRP node mode, the QuadBox, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly.
+The model covers HSR node mode and both RedBox modes on both pairs, QuadBox mode, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model PRP node mode, supervision frames sent by a pair in QuadBox mode, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly.
 
 RedBox pairs
   Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
+
+QuadBox
+  The QuadBox rules sit in ``rsp_model_quadbox`` (``dv/tb/rsp_model_quadbox.svh``, one per node), which the node model calls for every tagged ring frame of a QuadBox that is not the node's own. Untagged frames, own frames and host frames follow the HSR node rules. The four ring ports share one table entry per key. A group frame or a unicast for another node goes to the other port of its ring and to both ports of the other ring, with the tag as received, while each of those ports is enabled and the other pair is in QuadBox mode. With ``CUT_THROUGH`` set all of them are granted at the header, otherwise at the good end. Sync and Announce follow the same path unless they are for the node address, and never mark their arrival port. A two-step Sync is released by the step converter model to the same ports. A header grant races with every other copy of the key whose header falls within 400 ns on another ring port, and an end-time decision races with every copy that ends within 400 ns, because every ring port of a QuadBox is a destination of the other three. A frame counts ``UNIQUE`` when a copy was granted to the host or to the other ring, and ``DUPLICATE`` when none was. A commit that changes QuadBox membership clears the model's table, as the epoch change does in the switch.
 
 Proxy node table
   The model keeps the 32 sets of four ways with the hash of the interface specification, learns into the lowest free way and counts misses and overflows. An entry ages out between ``PROXY_FORGET`` - 1 and ``PROXY_FORGET`` ticks after its last learn plus 128 cycles, depending on where the tick boundaries fall. A lookup or register read inside that window cannot be decided and fails the test, so tests place them outside it. Register reads and ``PROXY_CTRL`` writes are handed to the model with their time (``note_proxy_read``), and the replay compares every entry read with its own table at that time, including the age within one tick.
 
 Configuration changes
-  A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled.
+  A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled. The one exception is a QuadBox commit during traffic: the test hands the model the time from 5 µs before the ``COMMIT`` write to 5 µs after the commit is done (``quadbox.add_flux``), and every copy of a frame received in that time at that node is decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass.
 
 Counters
-  The model counts ``OWN`` and ``WRONG_LAN`` per port exactly. For ``UNIQUE`` and ``DUPLICATE`` it keeps a lowest and a highest count per port, because a copy whose timing against another copy decides its grant may count either way. The counting follows the rules of the RedBox modes and is checked only on ports of RedBox pairs.
+  The model counts ``OWN`` and ``WRONG_LAN`` per port exactly. For ``UNIQUE`` and ``DUPLICATE`` it keeps a lowest and a highest count per port, because a copy whose timing against another copy decides its grant may count either way. The counting follows the rules of the RedBox and QuadBox modes and is checked only on ports of RedBox pairs and QuadBoxes.
 
 The sequence counter of a node with a RedBox pair is taken as zero after reset (``seq_from_reset``), because interlink frames also take numbers.
 
@@ -374,6 +377,41 @@ The specification leaves these points open to the model and the tests above:
 - PTP frames from the host are sent as they are. Only forwarded event messages get a new correctionField.
 - The sequence counter has no specified start, so the model takes it from the first redundant host frame and checks every number after it.
 - A frame that a stalled host is already being offered may sit outside the queue limit, so ``ring_queue_credit`` accepts one frame more than ``RING_LIMIT``.
+
+QuadBox tests
+-------------
+
+These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled by ``qb_cable`` at time zero, so the harness keeps its default cabling for every other test. In the network of one QuadBox (``NUM_NODES=7``), ring 1 runs through pair 0 of node 0 and pair 0 of nodes 1 to 3, and ring 2 through pair 1 of node 0 and pair 0 of nodes 4 to 6. In the network of two QuadBoxes (``NUM_NODES=6``), nodes 0 and 1 are both boxes, ring 1 runs 0, 2, 1, 3 and ring 2 runs 0, 4, 1, 5. Every test checks every port of every node against the model, and counts each host frame at every host itself: a frame must reach each host it is meant for exactly once and no other host. tshark checks the HSR tag fields on every transmit pcap, the box ports included, so a copy into the other ring is seen with its original path identifier and sequence number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Nodes
+     - What it checks
+     - Source
+   * - ``quadbox_ring``
+     - 7
+     - Random group, unicast and foreign frames from every host at moderate load, the box's own host on a random pair, and one frame for the box from every node. No tagged frame leaves a ring port twice. ``OWN``, ``UNIQUE`` and ``DUPLICATE`` of the box's ring ports lie within the model's bounds.
+     - QuadBox forwarding, own and sole destination
+   * - ``quadbox_r3``
+     - 7
+     - Node 1 sends a 1,500-byte group frame three times, and each time its copy into port 1 of the box is cut after 200, 700 or 1,300 bytes. The good copy that comes round to port 0 leaves ports 2 and 3 of the box exactly once, only after its own good end, and reaches every host of ring 2 once. Port 1 counts three ``RX_FCS_ERR``.
+     - R3
+   * - ``quadbox_r4``
+     - 6
+     - Traffic between the rings in both directions through two boxes, whose own hosts send on both pairs. Both directions of the link from node 0 to node 2 in ring 1 are then cut during traffic and mended after a drain. Every host gets every frame once, with the one exception given below.
+     - R4, zero recovery time across two boxes
+   * - ``quadbox_sync``
+     - 7
+     - Node 1's host sends 16 one-step Syncs on ring 1 (a third with VLAN) beside data, then six two-step Syncs with their Follow_Ups. Every cable is 25 ns long and ``LINK_DELAY`` of every ring port says so. Each hop, the box among them, adds its residence time and link delay within 5 ns. The box converts each two-step Sync it takes from node 1 and sends the one-step copies into ring 2 only after the Follow_Up. Both ring ports of nodes 4 to 6 take every Sync in.
+     - Transparent clock across the box
+   * - ``quadbox_commit``
+     - 7
+     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
+     - Commit of QuadBox membership
+
+In one case of ``quadbox_r4`` the rules leave a host without a path. A frame that the host of box 1 sends on ring 2 enters ring 1 only through box 0. Box 0 sends one copy towards node 2 over the broken link, and the other copy round ring 1 to box 1, which removes it as its own. Node 2 therefore cannot get such frames while the link is broken, although it is still connected to box 1. The test does not count these frames at node 2, prints how often each arrived there, and checks them port by port against the model. Whether the specification should send a box's host frames into both rings, or let a box pass its own frames that come back from the other ring, is left to the specification.
 
 Ordinary clock tests
 --------------------

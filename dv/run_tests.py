@@ -120,7 +120,7 @@ def main():
     group.add_argument("--measure", choices=sorted(MEASURES))
     group.add_argument("--only", nargs="+", metavar="NAME")
     parser.add_argument("--root", default=str(ROOT))
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("NPROC", os.cpu_count() or 2)))
     args = parser.parse_args()

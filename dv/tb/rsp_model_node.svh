@@ -1,4 +1,5 @@
 typedef class rsp_model_stepconv;
+typedef class rsp_model_quadbox;
 
 // EXPECTED OUTPUT
 
@@ -49,6 +50,8 @@ class rsp_model_rx;
   bit                    held;  // two-step Sync, decided when the step converter releases it
   bit                    deliver_interlink;
   bit                    from_interlink;  // taken from the interlink of a RedBox pair
+  bit             [ 6:0] cross_out;  // ports of the other ring of a QuadBox
+  bit                    flux;  // met a commit of QuadBox membership
   rsp_pkg::mode_e        mode;  // mode of the set the frame started under
   bit             [47:0] node_addr;
   bit             [ 6:0] granted;  // header-time grants
@@ -160,10 +163,12 @@ class rsp_model_node;
   rsp_model_expect expected[$];
   int own_removed;
   rsp_model_stepconv stepconv;
+  rsp_model_quadbox quadbox;
 
   function new(int index, bit [47:0] addr);
     id = index;
     stepconv = new(this);
+    quadbox = new(this);
     for (int q = 0; q < rsp_pkg::NUM_PAIRS; q++) begin
       mode[q] = rsp_pkg::MODE_HSR;
       node_addr[q] = addr;
@@ -215,6 +220,7 @@ class rsp_model_node;
     for (int q = 0; q < rsp_pkg::NUM_PAIRS; q++) begin
       if (settings.mode[q] != mode[q]) proxy_clear_pair(q);
     end
+    quadbox.apply(settings);
     mode = settings.mode;
     node_addr = settings.node_addr;
     net_id = settings.net_id;
@@ -376,9 +382,9 @@ class rsp_model_node;
     return mode[pair] inside {rsp_pkg::MODE_HSR_SAN, rsp_pkg::MODE_HSR_PRP};
   endfunction
 
-  // Ring ports follow the HSR rules in HSR node and both RedBox modes.
+  // Ring ports follow the HSR rules in HSR node, both RedBox and QuadBox modes.
   function bit hsr_ring(int pair);
-    return hsr_node(pair) || redbox(pair);
+    return hsr_node(pair) || redbox(pair) || mode[pair] == rsp_pkg::MODE_QUADBOX;
   endfunction
 
   function int interlink_of(int pair);
@@ -424,6 +430,7 @@ class rsp_model_node;
   // the two decisions is open (its header-time grant, or its end-time marks and grants).
   function bit near_other(rsp_model_rx rx, realtime now, int port);
     rsp_model_rx copies[$] = key_frames[rx.key];
+    if (rx.mode == rsp_pkg::MODE_QUADBOX) return quadbox.near_other(rx, now, port);
     foreach (copies[i]) begin
       rsp_model_rx other = copies[i];
       realtime to_hdr = other.hdr_time - now;
@@ -578,6 +585,10 @@ class rsp_model_node;
       rx.ring_out = -2;
       return;
     end
+    if (mode[pair] == rsp_pkg::MODE_QUADBOX || quadbox.in_flux(rx.hdr_time, rx.end_time)) begin
+      quadbox.header(rx);
+      return;
+    end
     rx.use_table = 1'b1;
     sole = frame.dst() == rx.node_addr;
     to_proxy = is_redbox && !frame.is_group() && proxied(pair, frame.dst(), rx.hdr_time);
@@ -659,6 +670,10 @@ class rsp_model_node;
       return;
     end
 
+    if (rx.mode == rsp_pkg::MODE_QUADBOX) begin
+      quadbox.finish(rx);
+      return;
+    end
     ent = entry(rx.key);
     if (!rx.good) begin
       for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin

@@ -282,6 +282,7 @@ class rsp_model_stepconv;
       return;
     end
     if (sync.ring_out >= 0) wanted[sync.ring_out] = 1'b1;
+    wanted |= sync.cross_out;
     if (sync.deliver_host) wanted[rsp_pkg::HOST_PORT] = 1'b1;
     if (sync.deliver_interlink) wanted[node.interlink_of(node.pair_of(sync.port))] = 1'b1;
     for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin

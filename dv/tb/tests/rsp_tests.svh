@@ -27,6 +27,7 @@
 `include "tests/sup_tests.svh"
 `include "tests/quadbox_smoke.svh"
 `include "tests/commit_sweep_tests.svh"
+`include "tests/quadbox_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -120,6 +121,11 @@ function automatic bit select_test(string name);
     "commit_every_tx_cycle": rsp_tb_env::budget = 4_000_000;
     "commit_every_tx_cycle_256": rsp_tb_env::budget = 2_500_000;
     "commit_tx_cut_256": rsp_tb_env::budget = 2_500_000;
+    "quadbox_ring": rsp_tb_env::budget = 400_000;
+    "quadbox_r3": rsp_tb_env::budget = 200_000;
+    "quadbox_r4": rsp_tb_env::budget = 500_000;
+    "quadbox_sync": rsp_tb_env::budget = 300_000;
+    "quadbox_commit": rsp_tb_env::budget = 600_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -216,6 +222,11 @@ task automatic run_test(string name);
     "commit_every_tx_cycle": test_commit_every_tx_cycle();
     "commit_every_tx_cycle_256": test_commit_every_tx_cycle_256();
     "commit_tx_cut_256": test_commit_tx_cut_256();
+    "quadbox_ring": test_quadbox_ring();
+    "quadbox_r3": test_quadbox_r3();
+    "quadbox_r4": test_quadbox_r4();
+    "quadbox_sync": test_quadbox_sync();
+    "quadbox_commit": test_quadbox_commit();
     default: ;
   endcase
 endtask
