@@ -17,7 +17,7 @@ export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
 	test-verilator elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
-	tc-accuracy oc-accuracy failover clean
+	tc-accuracy oc-accuracy failover reconfig clean
 
 ci: lint test elab servo-model mutants
 
@@ -122,6 +122,10 @@ oc-accuracy:
 
 failover:
 	python3 dv/run_tests.py --measure failover
+
+# 1,000 random commits under load, as the seeds of dv/tests/cases/reconfig_seeds.txt (outside CI)
+reconfig:
+	python3 dv/run_tests.py --measure reconfig --timeout 10800
 
 # SYNTHESIS (outside CI)
 synth:

@@ -235,7 +235,7 @@ Two exceptions follow from the PTP key, which holds the path identifier. The hos
 
 Residence and latency are both taken between the timestamp points of the specification, which the PHY models record (the rising edge that samples the SFD on receive, the edge that starts driving it on transmit). The board also writes an expectation file for every transmit pcap, with the HSR tag fields, the PRP trailer fields, the VLAN identifier and the PTP header fields of each matched frame, for ``check_pcap.py``. Trailer fields are written only for IPv4 frames, because tshark finds a trailer only behind a payload whose length it knows.
 
-The model covers HSR node mode and both RedBox modes on both pairs, QuadBox mode, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model PRP node mode, supervision frames sent by a pair in QuadBox mode, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly.
+The model covers HSR node mode and both RedBox modes on both pairs, QuadBox mode, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model PRP node mode, supervision frames sent by a pair in QuadBox mode, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly. The delivery model of the reconfiguration run (section Reconfiguration run) covers PRP node mode at the level of deliveries, not bytes.
 
 RedBox pairs
   Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
@@ -1007,3 +1007,139 @@ Assumptions
 - The specification gives no bound from a tick to the wire. We allow 5 µs on an idle ring of four, 3 µs on the PRP pair, 8 µs for a RedBox round of up to five frames per pair, and one maximum-size local frame plus 1.5 µs under a host flood.
 - The tests set the ``SUP_TO_HOST`` bits of both ports of a pair alike. The specification does not say whether a copy kept from the host on one port leaves the host free for the other copy of the same frame.
 - The sequence counter and the supervision count are zero after core reset. ``sup_prp_pair`` and ``sup_redbox`` count every other frame that takes a sequence number, so they expect exact numbers from the first frame on.
+
+Reconfiguration run
+-------------------
+
+The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the eight seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each, in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
+
+Topology and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pair 0 of the four switches is a ring of four (port 1 of node k to port 0 of node k + 1). Pair 1 forms two networks of two nodes, {0, 1} and {2, 3}, cabled port 2 to port 2 and port 3 to port 3. The same cables serve as an HSR ring of two and as a PRP pair with LAN A on port 2 and LAN B on port 3. The interlink of pair 0 is a PHY model that plays four SAN nodes while its pair is a RedBox, and the interlink of pair 1 stays idle.
+
+Every node starts as an HSR node on both pairs with every port enabled and cut-through on. The node address of node k is 00-15-4E-00-00-1k on pair 0 and 00-15-4E-00-00-2k on pair 1, and a change of address toggles bit 7 of the last byte. ``NET_ID`` is 0 on ring ports and k + 1 on the interlink of node k, so the ring frames of every HSR-PRP RedBox go to the interlinks of the others. ``LAN`` is set on port B.
+
+Load
+~~~~
+
+Each node offers a share of the line time on each pair. The line time of a frame counts its bytes with the HSR tag, the FCS, 8 bytes of preamble and SFD and 12 bytes of gap, and the time to the next frame is drawn between 0.5 and 1.5 times the line time divided by the share. Frames are 40 to 600 bytes long, and one in 20 is 1,000 to 1,500 bytes long. 85 % go to a group address (one in eight of them to the broadcast address) and 15 % to the node address of another node of the network.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Network
+     - Share offered by each node
+     - Load of each directed link
+   * - ring of four
+     - 22.5 %
+     - 83 % while the ring is whole: the group frames of all four nodes and on average half of the unicasts
+   * - ring of two
+     - 43 %
+     - 79.5 %: the group frames of both nodes and the unicasts of one
+   * - PRP pair
+     - 80 %
+     - 80 %: every frame of one node
+
+A RedBox sends 35 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes. A ring port taken out breaks the ring, so the measured load is lower than the table. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair on a ``MEASURE reconfig_load`` line.
+
+Ring frames go ahead of local frames and every link is offered less than its line rate, so the rules of the specification drop nothing. A RedBox interlink gets each frame of the ring once, at most 4 x 22.5 % = 90 % of its line rate, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
+
+Changes
+~~~~~~~
+
+Three loops make the changes at once: one on the ring of four and one on each network of two. Each waits 6 to 24 µs, draws a change and applies it, until the run has started its number of changes. So up to three changes overlap, always on different nodes or pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Change
+     - Share
+   * - ring of four, node drawn at random
+     - an HSR node becomes an HSR-SAN or HSR-PRP RedBox (ports 0, 1 and 4 alike), a RedBox becomes an HSR node or swaps to the other RedBox mode
+     - 45 %
+   * -
+     - node address of pair 0 toggled
+     - 25 %
+   * -
+     - port 0, 1 or 4 taken out, and put back by the next change of the loop
+     - 30 %
+   * - network of two
+     - a ring of two becomes a PRP pair or back, both nodes in turn in a random order
+     - 45 %
+   * -
+     - node address of pair 1 of one node toggled
+     - 25 %
+   * -
+     - port 2 or 3 of one node taken out, and put back by the next change of the loop
+     - 30 %
+   * - ring of four, with ``+reconfig_quadbox=1``
+     - an HSR node on both pairs becomes a QuadBox (ports 0 to 5), or a QuadBox goes back to HSR, in one commit of both pairs
+     - 40 %, drawn ahead of the others, and the network of two of that node then pauses
+
+The shares are those of a draw. A port taken out is put back by the next change of its loop without a draw, so about a quarter of the changes take a port out and another quarter put one back, and a ring is broken for one wait and one change at a time.
+
+A change writes ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` of the three ports of the pair as software would, then ``COMMIT`` with those three ports, and polls ``COMMIT`` and ``DOMAIN.ROUND0`` or ``ROUND1`` until both are clear. In 35 % of the changes each ``COMMIT`` write waits for a frame to start on a ring port of the pair and comes 100 to 500 ns after it, inside the frame, since every frame lasts at least 624 ns on the line. The run counts the commits that found a frame on those lines when the write was done (``mid_frame``). The other commits fall wherever the load puts them.
+
+Touched ports and the rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. While a node is a QuadBox, both its pairs count as touched.
+
+A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The destinations of a frame are the host of every node of its network, for frames received on a port of that pair, and the interlink of every node of the network.
+
+For every frame and every destination whose pair is untouched over the frame's window:
+
+- it gets at most one copy,
+- it gets none when it does not take the frame under its own configuration (a host takes a group frame and one for its node address, an interlink takes frames not for the node address when its pair is a RedBox and the interlink is enabled),
+- it gets exactly one when the source's pair is untouched and a clean path exists. On the ring of four a path is clean when, in one direction, every node from the source to the destination is untouched, the ports on the path are enabled at both ends of each cable, and no node between them takes the frame as its own unicast. On a network of two a path is clean when both nodes are in the same mode and one cable has both its ports enabled. A RedBox's host frame to its own interlink and a SAN frame to the RedBox's own host need no path,
+- otherwise it may get the frame or not.
+
+Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once, and no frame reaches a host or interlink of the other pair unless a QuadBox was in place during its window. The model computes the paths from the configuration of each node at the send time, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
+
+A destination of a touched pair may lose the frame. It must still get at most one copy, and the pair's GMII ports must still send at most one good copy, unless a change within the window gave the pair a new mode, node address or QuadBox membership. Only those changes advance the epoch, so a port taken out or put back leaves the duplicate table's entries in force. After a change of epoch the run only counts the destinations that got a frame more than once (``touched_twice``), which the specification allows in two ways: an entry of an earlier epoch never discards a frame, so a node whose address or mode has just changed can deliver a frame again, and while a network of two is half HSR and half PRP, each node gets both copies of the other's frames without a usable tag or trailer and delivers both.
+
+Checks and figures
+~~~~~~~~~~~~~~~~~~
+
+The test fails on any lost, duplicated or stray frame, a frame seen that was never sent, a copy with a bad FCS, a drop counter above zero, fewer changes than asked, no commit inside a frame in a run of ten changes or more, or when fewer than a quarter of the destinations that may take a frame were held to the exactly-once rule. Every run prints ``MEASURE reconfig`` with the changes, frames, frames with at least one destination held to the rule (``frames_held``), destinations held to it (``checked``), ``lost``, ``duplicated``, ``stray``, destinations left open by a change (``open``), ``touched_twice``, ``mid_frame``, the drops and ``DROP_FLUSH``.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Changes
+     - Frames
+     - Held to exactly once
+     - Lost
+     - Duplicated
+     - Other
+   * - ``make reconfig`` (seeds 11 to 18)
+     - 1,000: 243 ports out, 239 back, 182 node addresses, 108 rings of two to PRP pairs, 99 back, 36 HSR-SAN and 28 HSR-PRP RedBoxes given, 41 taken, 24 swapped
+     - 8,502, of which 4,206 had a destination held to the rule
+     - 9,410 destinations
+     - 2 (seeds 13 and 18)
+     - 0
+     - 0 stray, no drop, 93 ``DROP_FLUSH``, 931 extra copies after a change of epoch, 424 commits inside a frame
+   * - ``make test`` (``reconfig_short``, seeds 1 and 2)
+     - 20
+     - 198
+     - 227 destinations
+     - 0
+     - 0
+     - 0 stray, no drop, 8 commits inside a frame
+
+The mean busy share of the ring-of-four links was 0.67 to 0.74 per seed and that of the pair-1 links 0.72 to 0.75, below the offered 83 % and 80 % because a port out breaks a ring and a network of two spends part of the time half converted. The eight seeds of ``make reconfig`` took 1,371 s of wall time in parallel, on a machine that other jobs kept loaded with about 50 runnable processes. One ``reconfig_short`` run takes about 2 minutes of processor time.
+
+Both losses are the same case: a host frame of a RedBox pair that leaves both ring ports but never its own interlink, while a change of the node's other pair from a ring of two to a PRP pair is in progress. No drop counter moves. Other host frames of the same RedBox before and after reach the interlink, and so do the copies of the other RedBoxes of the ring. Seed 13, frame 350: node 3 (HSR-PRP RedBox since 289.3 µs, no change of pair 0 until 402.2 µs) sends a 420-byte group frame at 382.9 µs, its ring copies leave at 386.3 µs and 390.2 µs, and pair 1 of node 3 is committed from 375.8 µs to 397.6 µs. Seed 18, frame 747: node 2 (HSR-SAN RedBox since 630.0 µs, no change of pair 0 until 769.7 µs) sends a 468-byte group frame at 753.6 µs, both ring copies leave at 754.2 µs, and pair 1 of node 2 is committed from 736.8 µs to 757.3 µs. The rules of the RedBox modes send a redundant host frame to the interlink as well.
+
+Assumptions
+~~~~~~~~~~~
+
+- The specification gives no bound on how long a commit takes. The run allows 200,000 core cycles for a commit and its epoch round.
+- Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
+- With ``+reconfig_quadbox=1`` the two rings of a QuadBox carry each other's group frames, so every share of the load table is halved, which keeps each link near 80 % while the rings are joined. That run is meant for a build with QuadBox forwarding, which this tree does not have.

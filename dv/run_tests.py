@@ -17,6 +17,7 @@ CHK_F = "rtl/rsp_chk.f"
 TB_F = "dv/tb/tb.f"
 TOP_LIST = "dv/tests/cases/top_tests.txt"
 MEASURE_LIST = "dv/tests/cases/top_measure.txt"
+RECONFIG_LIST = "dv/tests/cases/reconfig_seeds.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
 # Measurement runs of each make target, by test name prefix
 MEASURES = {
@@ -24,6 +25,7 @@ MEASURES = {
     "tc": ("tc_accuracy",),
     "oc": ("oc_accuracy",),
     "failover": ("oc_failover",),
+    "reconfig": ("reconfig_run",),
 }
 UNIT_SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
@@ -136,13 +138,14 @@ def main():
     if args.all or args.top:
         jobs += top_jobs(root, sim, read_list(root, TOP_LIST))
     if args.measure:
-        rows = [row for row in read_list(root, MEASURE_LIST)
+        rows = [row for row in read_list(root, MEASURE_LIST) + read_list(root, RECONFIG_LIST)
                 if row[0].startswith(MEASURES[args.measure])]
         jobs += top_jobs(root, sim, rows)
     if args.only:
         wanted = set(args.only)
         everything = unit_jobs(root, sim) + top_jobs(
-            root, sim, read_list(root, TOP_LIST) + read_list(root, MEASURE_LIST))
+            root, sim, read_list(root, TOP_LIST) + read_list(root, MEASURE_LIST)
+            + read_list(root, RECONFIG_LIST))
         jobs = [job for job in everything
                 if job[0] in wanted or job[0].split("@", 1)[0] in wanted]
         missing = wanted - {job[0] for job in jobs} - {
@@ -158,6 +161,8 @@ def main():
     failed = []
     passed = 0
     known_failed = []
+    totals = {}
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run, job, root, build, args.timeout) for job in jobs]
         for future in concurrent.futures.as_completed(futures):
@@ -177,6 +182,15 @@ def main():
             for line in output.splitlines():
                 if line.startswith("WORST") or line.startswith("MEASURE"):
                     print(f"      {line}")
+                if line.startswith("MEASURE reconfig "):
+                    for word in line.split()[2:]:
+                        key, _, value = word.partition("=")
+                        if value.isdigit():
+                            totals[key] = totals.get(key, 0) + int(value)
+
+    if totals:
+        summary = " ".join(f"{key}={value}" for key, value in totals.items())
+        print(f"TOTAL reconfig {summary} runs={len(jobs)} wall_s={time.time() - start:.0f}")
 
     for name in known_failed:
         print(f"known issue, still failing: {name}")

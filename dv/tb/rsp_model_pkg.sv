@@ -12,5 +12,6 @@ package rsp_model_pkg;
   `include "rsp_model_probe.svh"
   `include "rsp_ptp_peer.svh"
   `include "rsp_model_sup.svh"
+  `include "rsp_model_reconfig.svh"
 
 endpackage

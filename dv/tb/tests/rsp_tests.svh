@@ -28,6 +28,7 @@
 `include "tests/quadbox_smoke.svh"
 `include "tests/commit_sweep_tests.svh"
 `include "tests/quadbox_tests.svh"
+`include "tests/reconfig_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -126,6 +127,8 @@ function automatic bit select_test(string name);
     "quadbox_r4": rsp_tb_env::budget = 500_000;
     "quadbox_sync": rsp_tb_env::budget = 300_000;
     "quadbox_commit": rsp_tb_env::budget = 600_000;
+    "reconfig_short": rsp_tb_env::budget = 600_000;
+    "reconfig_run": rsp_tb_env::budget = 8_000_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -227,6 +230,8 @@ task automatic run_test(string name);
     "quadbox_r4": test_quadbox_r4();
     "quadbox_sync": test_quadbox_sync();
     "quadbox_commit": test_quadbox_commit();
+    "reconfig_short": test_reconfig_short();
+    "reconfig_run": test_reconfig_run();
     default: ;
   endcase
 endtask

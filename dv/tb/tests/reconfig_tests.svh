@@ -1,0 +1,558 @@
+// RECONFIGURATION UNDER LOAD
+
+localparam bit [15:0] RC_MAGIC = 16'h5243;
+localparam realtime RC_GUARD = 1us;  // after a commit is done, before the pair counts as settled
+localparam int RC_GROUP_PCT = 85;
+localparam int RC_SAN_PCT = 35;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
+
+rsp_model_pkg::rsp_model_reconfig rc_model;
+rsp_model_pkg::rc_pair_cfg_t rc_now[4][NUM_PAIRS];
+bit rc_busy[4][NUM_PAIRS];
+semaphore rc_apb_lock[4];
+bit rc_stop;
+bit rc_quadbox;
+int rc_target;
+realtime rc_last_start;  // no change starts after this time, with +reconfig_stop_us
+int rc_started;
+int rc_done;
+int rc_mid_frame;
+int rc_next_id;
+int rc_ring_out_node;  // node with a ring port of pair 0 out of service, or -1
+int rc_pair_out_node[2];  // the same per network of pair 1
+int rc_kinds[string];
+
+function automatic bit [47:0] rc_addr(int node, int pair, bit alternate);
+  return 48'h0015_4E00_0010 + 48'(pair * 16 + node) + (alternate ? 48'h80 : 48'h0);
+endfunction
+
+function automatic bit [47:0] rc_proxy_addr(int node, int index);
+  return 48'h0200_5A00_0000 + 48'(node * 16 + index);
+endfunction
+
+function automatic int rc_port(int pair, int role);
+  return (role == 2) ? 4 + pair : 2 * pair + role;
+endfunction
+
+function automatic bit [31:0] rc_port_ctrl(int node, int pair, int role,
+                                           rsp_model_pkg::rc_pair_cfg_t cfg);
+  bit [31:0] ctrl = port_ctrl(cfg.mode, 1'b1, role == 1, (role == 2) ? 3'(node + 1) : 3'd0);
+  if (!cfg.enable[role]) ctrl &= ~CTRL_ENABLE;
+  return ctrl;
+endfunction
+
+// APB
+task automatic rc_write(int node, bit [15:0] addr, bit [31:0] data);
+  rc_apb_lock[node].get();
+  rsp_tb_env::apb(node).write_ok(addr, data);
+  rc_apb_lock[node].put();
+endtask
+
+task automatic rc_read(int node, bit [15:0] addr, output bit [31:0] data);
+  rc_apb_lock[node].get();
+  rsp_tb_env::apb(node).read_ok(addr, data);
+  rc_apb_lock[node].put();
+endtask
+
+// Some commits wait for a frame to start on a ring port of the pair and land 100 to 500 ns
+// into it, which is inside every frame of the run.
+task automatic rc_land_in_frame(int node, int pair);
+  rsp_gmii_phy phy = rsp_tb_env::phy(node, rc_port(pair, $urandom_range(1)));
+  realtime limit = $realtime + 20us;
+  while (phy.vif.line_dv === 1'b1 && $realtime < limit) #8ns;
+  while (phy.vif.line_dv !== 1'b1 && $realtime < limit) #8ns;
+  #($urandom_range(500, 100) * 1ns);
+endtask
+
+// Shadow writes of the pairs in `pairs`, one COMMIT write for all their ports, then COMMIT and
+// the domains' rounds polled until all are done
+task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair_cfg_t cfgs[2],
+                               bit mid_frame, output realtime written);
+  bit [6:0] mask = 0;
+  bit [31:0] pending;
+  bit [31:0] domain;
+  bit [1:0] rounds;
+  longint start = rsp_tb_env::node(node).cycle_count;
+  bit in_frame = 1'b0;
+  int first = pairs[0] ? 0 : 1;
+  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    if (!pairs[pair]) continue;
+    for (int role = 0; role < 3; role++) begin
+      int port = rc_port(pair, role);
+      mask[port] = 1'b1;
+      rc_write(node, port_reg(port, REG_PORT_CTRL), rc_port_ctrl(node, pair, role, cfgs[pair]));
+      rc_write(node, port_reg(port, REG_NODE_ADDR_HI), {16'h0, cfgs[pair].addr[47:32]});
+      rc_write(node, port_reg(port, REG_NODE_ADDR_LO), cfgs[pair].addr[31:0]);
+    end
+  end
+  if (mid_frame) rc_land_in_frame(node, first);
+  written = $realtime;
+  rc_write(node, REG_COMMIT, {25'h0, mask});
+  for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    if (!pairs[pair]) continue;
+    in_frame |= rsp_tb_env::phy(
+        node, rc_port(pair, 0)
+    ).vif.line_dv === 1'b1 || rsp_tb_env::phy(
+        node, rc_port(pair, 1)
+    ).vif.line_dv === 1'b1;
+  end
+  if (mid_frame && in_frame) rc_mid_frame++;
+  do begin
+    rc_read(node, REG_COMMIT, pending);
+    rc_read(node, REG_DOMAIN, domain);
+    rounds = domain[17:16] & pairs;
+  end while (((pending[6:0] & mask) != 0 || rounds != 0) && rsp_tb_env::node(
+      node
+  ).cycle_count - start < 200_000);
+  rsp_tb_env::check((pending[6:0] & mask) == 0 && rounds == 0, $sformatf(
+                    "n%0d: commit of 0x%02x not done after 200,000 cycles (COMMIT 0x%02x, DOMAIN 0x%05x)",
+                    node,
+                    mask,
+                    pending[6:0],
+                    domain
+                    ));
+endtask
+
+task automatic rc_commit(int node, int pair, rsp_model_pkg::rc_pair_cfg_t cfg, bit mid_frame,
+                         output realtime written);
+  rsp_model_pkg::rc_pair_cfg_t cfgs[2];
+  cfgs[pair] = cfg;
+  rc_commit_pairs(node, 2'(1 << pair), cfgs, mid_frame, written);
+endtask
+
+// One change of one or more nodes of a pair, committed node by node. The nodes count as touched
+// from the start of the first COMMIT write to RC_GUARD after the last commit is done. Shadow
+// writes change nothing that forwarding sees.
+task automatic rc_apply(int nodes[$], int pair, rsp_model_pkg::rc_pair_cfg_t cfgs[$], string kind);
+  realtime from = -1.0;
+  realtime to;
+  bit mid_frame = $urandom_range(99) < RC_MID_FRAME_PCT;
+  foreach (nodes[i]) rc_busy[nodes[i]][pair] = 1'b1;
+  foreach (nodes[i]) begin
+    realtime written;
+    rc_commit(nodes[i], pair, cfgs[i], mid_frame, written);
+    if (from < 0.0) from = written;
+  end
+  to = $realtime + RC_GUARD;
+  foreach (nodes[i]) begin
+    rc_model.touch(
+        nodes[i], pair, from, to,
+        cfgs[i].mode != rc_now[nodes[i]][pair].mode || cfgs[i].addr != rc_now[nodes[i]][pair].addr);
+    rc_model.set_config(nodes[i], pair, cfgs[i], to);
+    rc_now[nodes[i]][pair] = cfgs[i];
+  end
+  #(RC_GUARD);
+  foreach (nodes[i]) rc_busy[nodes[i]][pair] = 1'b0;
+  rc_done++;
+  if (!rc_kinds.exists(kind)) rc_kinds[kind] = 0;
+  rc_kinds[kind]++;
+  rsp_tb_env::note($sformatf(
+                   "change %0d: %s, pair %0d of node %p, %0.1f to %0.1f ns%s",
+                   rc_done,
+                   kind,
+                   pair,
+                   nodes,
+                   from,
+                   to,
+                   mid_frame ? ", commit inside a frame" : ""
+                   ));
+endtask
+
+function automatic bit rc_take_turn();
+  if (rc_started >= rc_target || $realtime > rc_last_start) return 1'b0;
+  rc_started++;
+  return 1'b1;
+endfunction
+
+// CHANGES ON THE RING OF FOUR (PAIR 0)
+// A port taken out is put back by the next change of the loop, so the ring is seldom broken.
+task automatic rc_ring_change();
+  int node = (rc_ring_out_node >= 0) ? rc_ring_out_node : $urandom_range(3);
+  rsp_model_pkg::rc_pair_cfg_t cfg = rc_now[node][0];
+  int pick = (rc_ring_out_node >= 0) ? 99 : $urandom_range(99);
+  string kind;
+  if (cfg.mode == MODE_QUADBOX || (rc_quadbox && rc_ring_out_node < 0 && $urandom_range(
+          99
+      ) < 40)) begin
+    rc_quadbox_change(node);
+    return;
+  end
+  if (pick < 45) begin
+    if (cfg.mode == MODE_HSR) begin
+      cfg.mode = $urandom_range(1) ? MODE_HSR_SAN : MODE_HSR_PRP;
+      kind = (cfg.mode == MODE_HSR_SAN) ? "HSR-SAN RedBox given" : "HSR-PRP RedBox given";
+    end else if ($urandom_range(2) == 0) begin
+      cfg.mode = (cfg.mode == MODE_HSR_SAN) ? MODE_HSR_PRP : MODE_HSR_SAN;
+      kind = "RedBox kind swapped";
+    end else begin
+      cfg.mode = MODE_HSR;
+      kind = "RedBox taken";
+    end
+  end else if (pick < 70) begin
+    cfg.addr = rc_addr(node, 0, cfg.addr == rc_addr(node, 0, 1'b0));
+    kind = "node address changed";
+  end else begin
+    if (rc_ring_out_node == node) begin
+      cfg.enable = 3'b111;
+      rc_ring_out_node = -1;
+      kind = "port put back";
+    end else begin
+      cfg.enable[$urandom_range(2)] = 1'b0;
+      rc_ring_out_node = node;
+      kind = "port taken out";
+    end
+  end
+  rc_apply('{node}, 0, '{cfg}, kind);
+endtask
+
+// CHANGES ON A NETWORK OF TWO (PAIR 1)
+task automatic rc_pair_change(int network);
+  int out = rc_pair_out_node[network];
+  int node = (out >= 0) ? out : 2 * network + $urandom_range(1);
+  rsp_model_pkg::rc_pair_cfg_t cfg = rc_now[node][1];
+  int pick = (out >= 0) ? 99 : $urandom_range(99);
+  if (pick < 45) begin
+    rsp_model_pkg::rc_pair_cfg_t one = rc_now[node][1];
+    rsp_model_pkg::rc_pair_cfg_t other = rc_now[node^1][1];
+    mode_e mode = (one.mode == MODE_HSR) ? MODE_PRP : MODE_HSR;
+    one.mode   = mode;
+    other.mode = mode;
+    rc_apply('{node, node ^ 1}, 1, '{one, other},
+             mode == MODE_PRP ? "ring of two turned into a PRP pair" :
+                                "PRP pair turned into a ring of two");
+  end else if (pick < 70) begin
+    cfg.addr = rc_addr(node, 1, cfg.addr == rc_addr(node, 1, 1'b0));
+    rc_apply('{node}, 1, '{cfg}, "node address changed");
+  end else if (rc_pair_out_node[network] == node) begin
+    cfg.enable = 3'b111;
+    rc_pair_out_node[network] = -1;
+    rc_apply('{node}, 1, '{cfg}, "port put back");
+  end else begin
+    cfg.enable[$urandom_range(1)] = 1'b0;
+    rc_pair_out_node[network] = node;
+    rc_apply('{node}, 1, '{cfg}, "port taken out");
+  end
+endtask
+
+// QUADBOX
+// Only with +reconfig_quadbox=1. Both pairs of a node that is an HSR node on a ring of two
+// become a QuadBox in one commit, or a QuadBox goes back to HSR on both pairs. The change holds
+// the lock of the node's network of two, so nothing else changes the node meanwhile.
+semaphore rc_network_lock[3];
+
+task automatic rc_quadbox_change(int node);
+  int network = 1 + node / 2;
+  rsp_model_pkg::rc_pair_cfg_t ring = rc_now[node][0];
+  rsp_model_pkg::rc_pair_cfg_t pair = rc_now[node][1];
+  bit give = ring.mode != MODE_QUADBOX;
+  if (give && (ring.mode != MODE_HSR || pair.mode != MODE_HSR || ring.enable != 3'b111 ||
+               pair.enable != 3'b111)) begin
+    ring.addr = rc_addr(node, 0, ring.addr == rc_addr(node, 0, 1'b0));
+    rc_apply('{node}, 0, '{ring}, "node address changed");
+    return;
+  end
+  rc_network_lock[network].get();
+  ring.mode = give ? MODE_QUADBOX : MODE_HSR;
+  pair.mode = ring.mode;
+  pair.addr = ring.addr;
+  begin
+    realtime from;
+    realtime to;
+    rsp_model_pkg::rc_pair_cfg_t cfgs[2] = '{ring, pair};
+    rc_busy[node][0] = 1'b1;
+    rc_busy[node][1] = 1'b1;
+    rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from);
+    to = $realtime + RC_GUARD;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      rc_model.touch(node, p, from, to, 1'b1);
+      rc_model.set_config(node, p, p == 0 ? ring : pair, to);
+    end
+    rc_now[node][0] = ring;
+    rc_now[node][1] = pair;
+    #(RC_GUARD);
+    rc_busy[node][0] = 1'b0;
+    rc_busy[node][1] = 1'b0;
+    rc_done++;
+    if (!rc_kinds.exists("QuadBox")) rc_kinds["QuadBox"] = 0;
+    rc_kinds["QuadBox"]++;
+    rsp_tb_env::note($sformatf(
+                     "change %0d: QuadBox %s at node %0d, %0.1f to %0.1f ns",
+                     rc_done,
+                     give ? "given" : "taken",
+                     node,
+                     from,
+                     to
+                     ));
+  end
+  rc_network_lock[network].put();
+endtask
+
+task automatic rc_change_loop(int network);
+  while (rc_take_turn()) begin
+    #($urandom_range(24, 6) * 1us);
+    if ($realtime > rc_last_start) begin
+      rc_started--;
+      break;
+    end
+    if (network == 0) rc_ring_change();
+    else begin
+      rc_network_lock[network].get();
+      // A QuadBox node changes only through the ring loop.
+      // A network with a QuadBox changes only through the ring loop, so the turn goes back.
+      if (rc_now[2*network-2][1].mode == MODE_QUADBOX ||
+          rc_now[2*network-1][1].mode == MODE_QUADBOX) begin
+        rc_network_lock[network].put();
+        rc_started--;
+        continue;
+      end
+      rc_pair_change(network - 1);
+      rc_network_lock[network].put();
+    end
+  end
+endtask
+
+// TRAFFIC
+function automatic rsp_frame rc_frame(bit [47:0] dst, bit [47:0] src, int length, int id);
+  rsp_frame frame = rsp_frame::build(dst, src, TEST_TYPE, length);
+  frame.put16(14, RC_MAGIC);
+  frame.put16(16, id[31:16]);
+  frame.put16(18, id[15:0]);
+  return frame;
+endfunction
+
+function automatic int rc_frame_id(bytes_t data);
+  int at = 12;
+  if (data.size() < 26) return -1;
+  if ({data[12], data[13]} == ETH_HSR) at = 18;
+  if ({data[at], data[at+1]} != TEST_TYPE || {data[at+2], data[at+3]} != RC_MAGIC) return -1;
+  return int'({data[at+4], data[at+5], data[at+6], data[at+7]});
+endfunction
+
+// Share of the line time that a node offers on a pair, counting tag, FCS, preamble and gap. On
+// the ring of four every node's group frames pass every link, and on a ring of two both nodes'
+// do. A PRP pair sends each frame once per LAN.
+// With QuadBox changes on, the joined rings carry each other's frames, so every share is halved.
+function automatic real rc_rate(int node, int pair);
+  real share = (pair == 0) ? 0.225 : (rc_now[node][1].mode == MODE_PRP) ? 0.80 : 0.43;
+  return rc_quadbox ? share / 2.0 : share;
+endfunction
+
+// A stable RedBox with its interlink in service sends part of its share from the network behind
+// the interlink.
+task automatic rc_traffic(int node, int pair);
+  while (!rc_stop) begin
+    rsp_model_pkg::rc_pair_cfg_t cfg = rc_now[node][pair];
+    bit from_link = pair == 0 && rsp_model_pkg::rsp_model_reconfig::is_redbox(
+        cfg.mode
+    ) && !rc_busy[node][0] && cfg.enable[2] && $urandom_range(
+        99
+    ) < RC_SAN_PCT;
+    bit [47:0] dst;
+    bit [47:0] src = from_link ? rc_proxy_addr(node, $urandom_range(3)) : cfg.addr;
+    int length;
+    int id = rc_next_id++;
+    rsp_frame frame;
+    realtime line_time;
+    if ($urandom_range(99) < RC_GROUP_PCT) begin
+      dst = ($urandom_range(7) == 0) ? 48'hFFFF_FFFF_FFFF : RING_GROUP;
+    end else if (pair == 0) begin
+      dst = rc_now[(node+1+$urandom_range(2))%4][0].addr;
+    end else begin
+      dst = rc_now[node^1][1].addr;
+    end
+    length = ($urandom_range(19) == 0) ? $urandom_range(1500, 1000) : $urandom_range(600, 40);
+
+    // A SAN's MAC pads its frames, and a shorter one would be a runt.
+    if (from_link && length < MIN_FRAME_BYTES) length = MIN_FRAME_BYTES;
+    frame = rc_frame(dst, src, length, id);
+    rc_model.sent(id, node, pair, from_link, dst, $realtime);
+    if (from_link) rsp_tb_env::phy(node, 4).send(frame);
+    else rsp_tb_env::host_tx(node).send(frame.data, 4'(pair));
+    line_time = 8ns * ((length < 60 ? 60 : length) + HSR_TAG_BYTES + 4 + 8 + 12);
+    #(line_time / rc_rate(node, pair) * (0.5 + $urandom_range(1000) / 1000.0));
+  end
+endtask
+
+// RESULTS
+task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS][3]);
+  for (int pair = 0; pair < NUM_PAIRS; pair++) load[pair] = '{1.0, 0.0, 0.0};
+  for (int node = 0; node < 4; node++) begin
+    rsp_axis_sink sink = rsp_tb_env::host_rx(node);
+    foreach (sink.packets[i]) begin
+      int id = rc_frame_id(sink.packets[i].data);
+      if (id >= 0)
+        rc_model.seen_host(id, node, sink.packets[i].status[51:49], sink.packets[i].last_time);
+    end
+    for (int port = 0; port < NUM_GMII; port++) begin
+      rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+      real busy = 0.0;
+      foreach (phy.received[i]) begin
+        rsp_frame frame = phy.received[i];
+        int id = rc_frame_id(frame.data);
+        if (frame.sfd_time >= from && frame.sfd_time < to) busy += 8.0 * (frame.data.size() + 24);
+        if (id < 0) continue;
+        if (frame.fcs_ok && frame.sfd_seen && !frame.er_seen)
+          rc_model.seen_wire(id, node, port, frame.sfd_time);
+        else rc_model.seen_errored++;
+      end
+      if (port < 4) begin
+        int  pair = port / 2;
+        real share = busy / ((to - from) / 1ns);
+        if (share < load[pair][0]) load[pair][0] = share;
+        load[pair][1] += share / 8.0;
+        if (share > load[pair][2]) load[pair][2] = share;
+      end
+    end
+  end
+endtask
+
+localparam int RC_DROP_COUNTERS[7] = '{
+    CNT_DROP_CREDIT,
+    CNT_DROP_NOCELL,
+    CNT_DROP_QUOTA,
+    CNT_DROP_FULL,
+    CNT_TRUNCATED,
+    CNT_RX_OVERFLOW,
+    CNT_TX_UNDERRUN
+};
+
+task automatic rc_drops(output longint drops, output longint flushed);
+  drops   = 0;
+  flushed = 0;
+  for (int node = 0; node < 4; node++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      longint count;
+      foreach (RC_DROP_COUNTERS[i]) begin
+        ring_counter(node, port, RC_DROP_COUNTERS[i], count);
+        if (count != 0)
+          rsp_tb_log::error(
+              $sformatf(
+              "n%0d port %0d: %s is %0d", node, port, COUNTER_NAMES[RC_DROP_COUNTERS[i]], count));
+        drops += count;
+      end
+      ring_counter(node, port, CNT_DROP_FLUSH, count);
+      flushed += count;
+    end
+  end
+endtask
+
+// THE RUN
+task automatic rc_run(int changes);
+  realtime traffic_from;
+  realtime traffic_to;
+  real load[NUM_PAIRS][3];
+  longint drops;
+  longint flushed;
+  string kinds = "";
+  int stop_us = 0;
+  if (!ring_four_ready()) return;
+  if (!$value$plusargs("changes=%d", rc_target)) rc_target = changes;
+  if (!$value$plusargs("reconfig_quadbox=%d", rc_quadbox)) rc_quadbox = 1'b0;
+  rc_model = new();
+  rc_ring_out_node = -1;
+  rc_pair_out_node = '{-1, -1};
+  for (int node = 0; node < 4; node++) rc_apb_lock[node] = new(1);
+  foreach (rc_network_lock[i]) rc_network_lock[i] = new(1);
+
+  // Pair 0 a ring of four, pair 1 two networks of two, port to like port
+  ring_cable(4, 6'b00_0011);
+  for (int node = 0; node < 4; node++) begin
+    rsp_tb_env::phy(node, 2).set_link(1'b1, node ^ 1, 2);
+    rsp_tb_env::phy(node, 3).set_link(1'b1, node ^ 1, 3);
+  end
+  fork
+    begin : power_up_all
+      for (int node = 0; node < 4; node++) begin
+        automatic int index = node;
+        fork
+          rsp_tb_env::node(index).power_up();
+        join_none
+      end
+      wait fork;
+    end
+  join
+  for (int node = 0; node < 4; node++) begin
+    longint last_busy;
+    longint first_done;
+    wait_init_done(node, last_busy, first_done);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      rsp_model_pkg::rc_pair_cfg_t cfg;
+      cfg.mode = MODE_HSR;
+      cfg.enable = 3'b111;
+      cfg.addr = rc_addr(node, pair, 1'b0);
+      rc_now[node][pair] = cfg;
+      rc_model.set_config(node, pair, cfg, 0.0);
+      for (int role = 0; role < 3; role++) begin
+        set_port(node, rc_port(pair, role), rc_port_ctrl(node, pair, role, cfg), cfg.addr);
+      end
+    end
+    set_port(node, 6, port_ctrl(MODE_HSR), rc_addr(node, 0, 1'b0));
+    commit_ports(node, 7'h7F);
+  end
+
+  // Traffic first, then the changes, then a settled tail
+  traffic_from = $realtime;
+  for (int node = 0; node < 4; node++) begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      automatic int n = node;
+      automatic int p = pair;
+      fork
+        rc_traffic(n, p);
+      join_none
+    end
+  end
+  #5us;
+  if ($value$plusargs("reconfig_stop_us=%d", stop_us)) rc_last_start = $realtime + stop_us * 1us;
+  else rc_last_start = 1.0e18;
+  fork
+    rc_change_loop(0);
+    rc_change_loop(1);
+    rc_change_loop(2);
+  join
+  #10us;
+  rc_stop = 1'b1;
+  traffic_to = $realtime;
+  ring_drain();
+
+  rc_collect(traffic_from, traffic_to, load);
+  rc_model.check();
+  rc_drops(drops, flushed);
+  foreach (rc_model.failures[i]) rsp_tb_log::error(rc_model.failures[i]);
+  foreach (rc_kinds[kind]) kinds = {kinds, $sformatf(" %s: %0d,", kind, rc_kinds[kind])};
+  rsp_tb_env::note($sformatf("changes:%s", kinds));
+  $display(
+      "MEASURE reconfig changes=%0d frames=%0d frames_held=%0d checked=%0d lost=%0d duplicated=%0d stray=%0d open=%0d touched_twice=%0d mid_frame=%0d drops=%0d flushed=%0d",
+      rc_done, rc_model.frames.size(), rc_model.frames_checked, rc_model.checked, rc_model.lost,
+      rc_model.duplicated, rc_model.stray, rc_model.loose, rc_model.touched_twice, rc_mid_frame,
+      drops, flushed);
+  $display(
+      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f time_us=%0.1f",
+      load[0][0], load[0][1], load[0][2], load[1][0], load[1][1], load[1][2],
+      (traffic_to - traffic_from) / 1us);
+
+  // A run cut short by +reconfig_stop_us reports the changes it ran.
+  rsp_tb_env::check(rc_done == rc_target || stop_us > 0, $sformatf(
+                    "%0d changes run of %0d", rc_done, rc_target));
+  rsp_tb_env::check(rc_model.unknown_seen == 0, $sformatf(
+                    "%0d frames seen that were never sent", rc_model.unknown_seen));
+  rsp_tb_env::check(rc_model.seen_errored == 0, $sformatf(
+                    "%0d copies left a port with a bad FCS", rc_model.seen_errored));
+  rsp_tb_env::check(
+      rc_model.lost == 0 && rc_model.duplicated == 0 && rc_model.stray == 0, $sformatf(
+      "%0d lost, %0d duplicated, %0d stray", rc_model.lost, rc_model.duplicated, rc_model.stray));
+  // The run must hold a fair share of the frames to the rule, and place commits inside frames.
+  rsp_tb_env::check(rc_model.checked * 4 > rc_model.checked + rc_model.loose, $sformatf(
+                    "only %0d of %0d destinations were held to the rule",
+                    rc_model.checked,
+                    rc_model.checked + rc_model.loose
+                    ));
+  rsp_tb_env::check(rc_target < 10 || rc_mid_frame > 0, "no commit landed inside a frame");
+endtask
+
+task automatic test_reconfig_short();
+  rc_run(10);
+endtask
+
+task automatic test_reconfig_run();
+  rc_run(125);
+endtask
