@@ -46,7 +46,7 @@ The architecture was reviewed before design work by readers who had no part in i
      - A RedBox or QuadBox grandmaster sends Announce and Sync only on its ring pair.
      - major
      - Generator frames go to every GMII port in MASTER state, in that port's format.
-     - ``bmc_ring`` (an HSR node that becomes grandmaster after a failure sends Announce and Sync on both ring pairs, tagged, and on both interlinks, untagged), ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp`` (an HSR-SAN or HSR-PRP RedBox takes over from a failed grandmaster, tags its messages into the ring and sends them untagged on its interlink, and a ring slave and a slave behind the interlink follow it within 1 µs); the QuadBox is not built
+     - ``bmc_ring`` (an HSR node that becomes grandmaster after a failure sends Announce and Sync on both ring pairs, tagged, and on both interlinks, untagged), ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp`` (an HSR-SAN or HSR-PRP RedBox takes over from a failed grandmaster, tags its messages into the ring and sends them untagged on its interlink, and a ring slave and a slave behind the interlink follow it within 1 µs); no test has a QuadBox become grandmaster, whose generator sends to each pair with a MASTER ring port as ``bmc_ring`` shows for an HSR node
    * - DR8
      - A local flood fills the quota and the generator's frames are dropped.
      - major
