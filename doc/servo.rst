@@ -37,7 +37,9 @@ Pairing
 
 A sample from a ring port is held for up to ``SERVO_WINDOW`` core cycles while the servo waits for its partner: a sample from the other ring port of the same pair with the same ``seq_id`` and grandmaster. The pair gives one combined offset, the mean of the two, rounded down (an arithmetic shift). A sample whose partner does not come in time is used alone when the window ends. A sample that could be held but is not the partner of the held one ends the wait at once: the held sample is used alone, and the new one is held.
 
-Some samples are used at once and never held: interlink samples, every sample when ``SERVO_WINDOW`` is 0, samples out of range or beyond the phase limit, and every sample before the first acquisition. A held sample keeps waiting past such a sample, and if its window ends in the same cycle it is used one cycle later. ``SERVO_PAIRS`` counts combined offsets.
+Some samples are used at once and never held: interlink samples, every sample when ``SERVO_WINDOW`` is 0, samples out of range or beyond the phase limit, and the sample that steps the clock. A held sample keeps waiting past such a sample, and if its window ends in the same cycle it is used one cycle later. ``SERVO_PAIRS`` counts combined offsets.
+
+The first acquisition is never paired. The sample that reaches the loop first steps the clock alone, and the other copy of the same Sync was received on the old time scale, so it is dropped as described under Samples around a set.
 
 Loop
 ----
@@ -49,8 +51,10 @@ Each combined offset *e* is used as follows. *KP*, *KI*, the phase limit and the
 
    * - Condition
      - Action
-   * - PTP time never acquired (``sts.acquired`` = 0) and ``STEP`` set
+   * - PTP time never acquired (``sts.acquired`` = 0), no step of the servo on its way to the time base, and ``STEP`` set
      - step: the PTP time is set to origin + correction + link delay + (time now - receive time), using the sample as soon as it is formed, without waiting for a partner; the integrator stays at zero
+   * - a step of the servo on its way to the time base
+     - none, the sample is dropped
    * - out of range, or \|e\| > ``SERVO_PHASE_LIMIT`` ns
      - slew by -e (saturated to the 32-bit slew range); the integrator is unchanged and ``SERVO_LARGE`` counts it
    * - otherwise
@@ -67,10 +71,21 @@ Step latency
 
 The step samples the time base six cycles before its set pulse. The time base loads the set value at the edge after the pulse, shows it for two cycles and then counts on, so the first counting cycle comes nine cycles after the sample. The step adds 20 ns (eight cycles) to the master time, which makes that cycle exact, apart from the correction truncated to whole nanoseconds. Corrections beyond 2^29 ns are clipped in the step.
 
+Samples around a set
+~~~~~~~~~~~~~~~~~~~~
+
+A sample measures the offset against the PTP time of its receive timestamp, so a sample received before a set of the PTP time is on the old scale and means nothing after it. This holds for the servo's own step and for a software set alike. The servo therefore counts its step as taken from the cycle in which the loop issues it, and drops every sample received before a set:
+
+- A sample that reaches the loop while the servo's step is on its way to the time base is dropped. The step is on its way from the cycle it is issued up to and including its set pulse, and ``sts.acquired`` is high from the cycle after that pulse.
+- In the cycle of a set pulse to the time base, the samples in the offset pipeline, the held sample, the per-port sample registers and the pending two-step Syncs are dropped.
+- For 8,192 core cycles after a set pulse, a Sync record is ignored when the residence time of its receive timestamp (``rx_ts.res``) is not later than the residence counter in the cycle of the set pulse. A Follow_Up then finds no pending Sync and is ignored too.
+
+The last rule catches a frame whose SFD came before the set and whose record comes after it. The residence counter is never stepped, so it tells the two scales apart. The receive timestamper moves both counters of a stamp back by its event delay (11.75 ns) plus ``RX_LATENCY``, so the rule also drops the few samples stamped within that delay after the set, and it misses a stamp just before the set only on a port whose ``RX_LATENCY`` is below -11.75 ns. The guard of 8,192 cycles (20.5 us) outlasts the longest frame. The compare takes the low 32 bits of the residence counter as a signed difference, which is exact for 32.7 us either way. Dropped samples are counted in no register, not even ``SERVO_SAMPLES``.
+
 Verification
 ------------
 
-The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. ``rsp_servo_chk`` checks that a step comes only before acquisition, that ``freq_adj`` stays within its limit, that a held sample is never older than the window, and that no sample register is overwritten.
+The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. A directed phase after the loop sends both copies of the first Sync after a reset, in either order, in the same cycle and up to twelve cycles apart, and a second copy received in the same cycle as the first but handed to the servo after the step. Each case must step exactly once, land within 3 ns, issue no slew from the other copy and then lock as the model predicts. ``rsp_servo_chk`` checks that a step comes only before acquisition, that ``freq_adj`` stays within its limit, that a held sample is never older than the window, and that no sample register is overwritten.
 
 Fixed point and its floating-point model
 ----------------------------------------
@@ -92,4 +107,4 @@ The run compares 494 offsets in 494 Sync intervals. The worst slew difference is
 Timing
 ------
 
-The offset is formed in a pipeline of 34-bit and narrower adds: the seconds difference in two halves, the correction sum and the link delay in 32-bit halves, then the offset. The two multiplies are split into 16 x 16 partial products registered before their sum. The pair mean is registered before the multiplies, and the slew of a large offset is negated there too. The rate step is scaled by its shift in one stage, and the integrator is one 36-bit subtract whose clamp compares are formed beside it. A sample takes 12 cycles from its record to its slew, and one sample can enter every cycle.
+The offset is formed in a pipeline of 34-bit and narrower adds: the seconds difference in two halves, the correction sum and the link delay in 32-bit halves, then the offset. The two multiplies are split into 16 x 16 partial products registered before their sum. The pair mean is registered before the multiplies, and the slew of a large offset is negated there too. The rate step is scaled by its shift in one stage, and the integrator is one 36-bit subtract whose clamp compares are formed beside it. The receive time of a Sync record is checked against the set by one 32-bit subtract on its way into the port's sample register. A sample takes 12 cycles from its record to its slew, and one sample can enter every cycle.

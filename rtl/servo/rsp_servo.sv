@@ -33,6 +33,7 @@ module rsp_servo
   logic          sample_valid;
   servo_sample_t sample;
   logic          fu_lost;
+  logic          time_set;  // any set pulse to the time base, servo or software
 
   rsp_servo_sample u_sample (
       .clk     (clk),
@@ -41,6 +42,8 @@ module rsp_servo
       .domain  (cfg.domain),
       .any_gm  (cfg.any_gm),
       .gm      (cfg.gm),
+      .time_set(time_set),
+      .res_low (time_i.res[31:0]),
       .ptp_i   (ptp_i),
       .valid_o (sample_valid),
       .sample_o(sample),
@@ -76,7 +79,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s1_valid <= 1'b0;
-    else s1_valid <= sample_valid && cfg.enable;
+    else s1_valid <= sample_valid && cfg.enable && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -105,7 +108,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s2_valid <= 1'b0;
-    else s2_valid <= s1_valid;
+    else s2_valid <= s1_valid && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -145,7 +148,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s3_valid <= 1'b0;
-    else s3_valid <= s2_valid;
+    else s3_valid <= s2_valid && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -168,7 +171,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s4_valid <= 1'b0;
-    else s4_valid <= s3_valid;
+    else s4_valid <= s3_valid && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -189,7 +192,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s5_valid <= 1'b0;
-    else s5_valid <= s4_valid;
+    else s5_valid <= s4_valid && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -229,7 +232,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s6_valid <= 1'b0;
-    else s6_valid <= s5_valid && cfg.enable;
+    else s6_valid <= s5_valid && cfg.enable && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -249,6 +252,7 @@ module rsp_servo
   logic signed [              31:0] held_e;
   logic        [SERVO_WINDOW_W-1:0] held_age;
 
+  logic                             step_busy;  // step issued, up to its set pulse
   logic                             step_mode;
   logic                             partner;
   logic                             held_due;
@@ -261,7 +265,9 @@ module rsp_servo
   logic                             hold_new;
   logic                             drop_held;
 
-  assign step_mode = cfg.step && !time_acquired;
+  // The time base reports the step one cycle after its set pulse, seven cycles after
+  // the step leaves here. Samples in between were received on the old scale.
+  assign step_mode = cfg.step && !time_acquired && !step_busy;
   assign partner = held_valid && s6_holdable && s6_small
       && (s6_carry.port == (held_port ^ port_t'(1)))
       && (s6_carry.seq_id == held_seq) && (s6_carry.gm == held_gm);
@@ -275,7 +281,9 @@ module rsp_servo
     emit_large_ns = s6_large_ns;
     hold_new = 1'b0;
     drop_held = 1'b0;
-    if (s6_valid && step_mode) begin
+    if (s6_valid && step_busy) begin
+      emit = 1'b0;
+    end else if (s6_valid && step_mode) begin
       emit = 1'b1;
       emit_action = ACT_STEP;
       drop_held = 1'b1;
@@ -306,7 +314,7 @@ module rsp_servo
     if (!rst_n) begin
       held_valid <= 1'b0;
       held_age   <= '0;
-    end else if (!cfg.enable) begin
+    end else if (!cfg.enable || time_set) begin
       held_valid <= 1'b0;
     end else if (hold_new) begin
       held_valid <= 1'b1;
@@ -531,7 +539,20 @@ module rsp_servo
     set_time.sec <= s12_sec + 48'(s12_sec_adj);
   end
 
+  // STEP IN FLIGHT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_busy <= 1'b0;
+    end else if (emit && (emit_action == ACT_STEP)) begin
+      step_busy <= 1'b1;
+    end else if (set_valid) begin
+      step_busy <= 1'b0;
+    end
+  end
+
   // OUTPUTS
+  assign time_set = ctl_o.set;
+
   always_comb begin
     ctl_o = ctl_i;
     if (cfg.enable) begin
@@ -555,7 +576,7 @@ module rsp_servo
       if (emit) begin
         offset_ns <= (emit_action == ACT_PI) ? 32'(emit_e[31:16]) : emit_large_ns;
       end
-      evt.sample  <= s6_valid;
+      evt.sample  <= s6_valid && !step_busy;
       evt.pair    <= emit && emit_pair;
       evt.fu_lost <= fu_lost;
       evt.large_offset   <= emit && (emit_action == ACT_LARGE);

@@ -8,6 +8,7 @@ module rsp_servo_chk
     input logic        [SERVO_WINDOW_W-1:0] window,
     input logic                             time_acquired,
     input logic                             set_valid,
+    input logic                             step_busy,
     input logic                             slew_valid,
     input logic signed [              31:0] freq,
     input logic                             held_valid,
@@ -23,6 +24,9 @@ module rsp_servo_chk
   // STEP ONLY BEFORE ACQUISITION
   a_step_unacquired :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> !time_acquired);
+
+  a_step_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> step_busy);
 
   a_step_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(set_valid && slew_valid));
@@ -62,6 +66,7 @@ bind rsp_servo rsp_servo_chk u_servo_chk (
     .window       (cfg.window),
     .time_acquired(time_acquired),
     .set_valid    (set_valid),
+    .step_busy    (step_busy),
     .slew_valid   (slew_valid),
     .freq         (freq),
     .held_valid   (held_valid),

@@ -8,6 +8,8 @@ module rsp_servo_sample
     input  logic          [         7:0] domain,
     input  logic                         any_gm,
     input  logic          [        63:0] gm,
+    input  logic                         time_set,            // set pulse to the time base
+    input  logic          [        31:0] res_low,             // residence counter, low bits
            rsp_ptp_if.mon                ptp_i   [NUM_GMII],
     output logic                         valid_o,
     output servo_sample_t                sample_o,
@@ -15,6 +17,32 @@ module rsp_servo_sample
 );
 
   localparam int PortW = $clog2(NUM_GMII);
+  localparam int GuardCycles = 8192;
+  localparam int GuardW = $clog2(GuardCycles + 1);
+
+  // RECEIVE TIMES BEFORE A SET
+  // A frame in reception at a set carries a stamp on the old scale. Its record is
+  // recognized by the residence time, which a set never moves. The low 32 bits
+  // compare correctly for 32.7 us either way, well past the guard.
+  logic [GuardW-1:0] guard_left;
+  logic              guard;
+  logic [      31:0] set_res;
+
+  assign guard = (guard_left != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guard_left <= '0;
+    end else if (time_set) begin
+      guard_left <= GuardW'(GuardCycles);
+    end else if (guard) begin
+      guard_left <= guard_left - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (time_set) set_res <= res_low;
+  end
 
   // PENDING TWO-STEP SYNCS AND PER-PORT OUTPUT
   logic          [NUM_GMII-1:0] out_valid;
@@ -30,6 +58,8 @@ module rsp_servo_sample
     logic             two_step;
     logic             follow_up;
     logic             match;
+    logic             stale;
+    logic             sync;
 
     logic             pend_valid;
     logic      [15:0] pend_seq;
@@ -40,14 +70,18 @@ module rsp_servo_sample
     assign gm_ok = any_gm || (ptp_i[port].rec.src_port_id[79:16] == gm);
     assign take = ptp_i[port].valid && ptp_i[port].ready && ports[port]
         && (ptp_i[port].rec.domain == domain) && gm_ok;
-    assign one_step = take && (ptp_i[port].rec.msg_type == PTP_SYNC) && !ptp_i[port].rec.two_step;
-    assign two_step = take && (ptp_i[port].rec.msg_type == PTP_SYNC) && ptp_i[port].rec.two_step;
+    assign stale = guard && $signed(ptp_i[port].rec.rx_ts.res[31:0] - set_res) <= 0;
+    assign sync = take && (ptp_i[port].rec.msg_type == PTP_SYNC) && !stale;
+    assign one_step = sync && !ptp_i[port].rec.two_step;
+    assign two_step = sync && ptp_i[port].rec.two_step;
     assign follow_up = take && (ptp_i[port].rec.msg_type == PTP_FOLLOW_UP);
     assign match = follow_up && pend_valid && (ptp_i[port].rec.seq_id == pend_seq)
         && (ptp_i[port].rec.src_port_id == pend_src);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        pend_valid <= 1'b0;
+      end else if (time_set) begin
         pend_valid <= 1'b0;
       end else if (two_step) begin
         pend_valid <= 1'b1;
@@ -70,6 +104,8 @@ module rsp_servo_sample
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        out_valid[port] <= 1'b0;
+      end else if (time_set) begin
         out_valid[port] <= 1'b0;
       end else if (out_load[port]) begin
         out_valid[port] <= 1'b1;
@@ -126,7 +162,7 @@ module rsp_servo_sample
       fu_lost   <= 1'b0;
     end else begin
       if (pick_valid) last_port <= pick;
-      valid_o <= pick_valid;
+      valid_o <= pick_valid && !time_set;
       fu_lost <= |lost;
     end
   end

@@ -16,6 +16,7 @@ module tb;
   localparam int FreqLimit = 32'h0400_0000;  // about 61 ppm
   localparam logic [63:0] GmIdentity = 64'h0011_22FF_FE33_4455;
   localparam logic [63:0] OtherGm = 64'h0011_22FF_FE99_8877;
+  localparam int FirstGaps[6] = '{0, 1, 3, 6, 8, 12};  // cycles between the first copies
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -213,8 +214,11 @@ module tb;
     return 100.0 + 10.0 * port;
   endfunction
 
+  // A stamp taken earlier can be given, with the grandmaster time of its cycle.
   task automatic send_sync(int port, int seq, real noise_ns, bit two_step, logic [63:0] gm,
-                           bit to_model, bit follow_on_other = 0);
+                           bit to_model, bit follow_on_other = 0, bit early = 0,
+                           ts_t stamp = '0, real stamp_gm_ns = 0.0);
+    ts_t rx_ts;
     real gm_ns;
     real origin_total;
     real origin_floor;
@@ -228,8 +232,9 @@ module tb;
     bit in_range;
 
     @(negedge clk);
-    rx = time_bus.ptp;
-    gm_ns = gm_now();
+    rx_ts = early ? stamp : '{res: time_bus.res, ptp: time_bus.ptp};
+    rx = rx_ts.ptp;
+    gm_ns = early ? stamp_gm_ns : gm_now();
     origin_total = gm_ns - path_delay(port);
     origin_floor = $floor(origin_total);
     origin_sec = Sec0 + longint'($floor(origin_floor / 1.0e9));
@@ -247,7 +252,7 @@ module tb;
     drv_rec[port].src_port_id = {gm, 16'd1};
     drv_rec[port].correction = corr_sync;
     drv_rec[port].timestamp = two_step ? '0 : {48'(origin_sec), 32'(origin_ns)};
-    drv_rec[port].rx_ts.ptp = rx;
+    drv_rec[port].rx_ts = rx_ts;
     drv_valid[port] = 1'b1;
     @(negedge clk);
     drv_valid[port] = 1'b0;
@@ -468,6 +473,70 @@ module tb;
     check(got_steps == 1, "no step at a rate change");
   endtask
 
+  // Both copies of the first Sync after a reset, the second one gap cycles after the first,
+  // or stamped with the first and handed over after the step. Only the first may be used.
+  task automatic test_first_pair(int first, int gap, bit late_record);
+    int second;
+    int seq;
+    string name;
+    real error;
+    second = first ^ 1;
+    seq = 800 + 20 * first + gap + (late_record ? 10 : 0);
+    name = late_record ? $sformatf("first Sync on %0d, stamped copy on %0d after the step", first,
+                                   second) :
+        $sformatf("first Sync on %0d, copy on %0d %0d cycles later", first, second, gap);
+    reset_all();
+    got_steps = 0;
+    got_pairs = 0;
+    got_large = 0;
+
+    fork
+      send_sync(first, seq, 0.0, 0, GmIdentity, 0);
+      begin
+        if (late_record) begin
+          ts_t stamp;
+          real stamp_gm_ns;
+          @(negedge clk);
+          stamp = '{res: time_bus.res, ptp: time_bus.ptp};
+          stamp_gm_ns = gm_now();
+          repeat (40) @(negedge clk);
+          send_sync(second, seq, 0.0, 0, GmIdentity, 0, 0, 1, stamp, stamp_gm_ns);
+        end else begin
+          repeat (gap) @(negedge clk);
+          send_sync(second, seq, 0.0, 0, GmIdentity, 0);
+        end
+      end
+    join
+    repeat (40) @(negedge clk);
+    error = local_minus_gm();
+    check(error > -3.0 && error < 3.0, $sformatf("%s: step lands within 3 ns, off by %0.2f ns",
+                                                 name, error));
+    repeat (Window + 20) @(negedge clk);
+    check(got_steps == 1, $sformatf("%s: %0d steps, one expected", name, got_steps));
+    check(sts.acquired, $sformatf("%s: time acquired", name));
+    check(got_slews.size() == 0, $sformatf("%s: %0d slews %p, none expected", name,
+                                           got_slews.size(), got_slews));
+    check(got_pairs == 0 && got_large == 0, $sformatf("%s: %0d pairs and %0d large, none expected",
+                                                      name, got_pairs, got_large));
+    check(u_dut.u_sample.out_valid == '0 && !u_dut.held_valid,
+          $sformatf("%s: nothing left waiting", name));
+
+    // The loop goes on from the step as the model predicts.
+    got_slews.delete();
+    exp_slews.delete();
+    model_acquired = 1;
+    held = 0;
+    for (int next = seq + 1; next < seq + 5; next++) begin
+      send_pair(next, 0.0, 0.0);
+      settle_interval(PairGap + 2);
+      compare_outputs($sformatf("%s: Sync %0d", name, next));
+    end
+    check(got_steps == 1, $sformatf("%s: never stepped again", name));
+    error = local_minus_gm();
+    check(error > -2.0 && error < 2.0, $sformatf("%s: locked within 2 ns, off by %0.2f ns", name,
+                                                 error));
+  endtask
+
   initial begin
     string dump;
     if ($value$plusargs("dump=%s", dump)) begin
@@ -485,6 +554,13 @@ module tb;
     check(got_large == exp_large, $sformatf("%0d large, expected %0d", got_large, exp_large));
     check(got_steps == exp_steps, $sformatf("%0d steps, expected %0d", got_steps, exp_steps));
     if (dump_fd != 0) $fclose(dump_fd);
+    dump_fd = 0;
+    foreach (FirstGaps[index]) begin
+      test_first_pair(0, FirstGaps[index], 0);
+      test_first_pair(1, FirstGaps[index], 0);
+    end
+    test_first_pair(0, 0, 1);
+    test_first_pair(1, 0, 1);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
