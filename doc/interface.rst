@@ -859,8 +859,8 @@ The node has one ordinary clock, made of the time base, the servo, the best-mast
 
 - The best-master unit compares the Announces of every GMII port with each other and with this node's dataset, and sets each port's state (``BMC_STATE``). Both ring ports of the pair that faces the grandmaster are slaves. The node claims master on every port in ``BMC_PORTS`` only after no better Announce has been heard for the receipt timeout plus the holdoff, and no port changes state more than once per holdoff.
 - With ``SERVO_CTRL.FROM_BMC`` set, the servo takes the Syncs of the slave ports from the grandmaster that the best-master unit names. Otherwise it takes those of ``SERVO_CTRL.PORTS`` from ``SERVO_GM``. When a Sync reaches the servo on both ring ports of a pair within ``SERVO_WINDOW``, the mean of the two offsets is used.
-- The servo steps the PTP time only at the first acquisition after core reset. After that it moves the time only by slews at ``SLEW_RATE``, so the time never moves back, also across a change of grandmaster, and ``pps`` and ``sample_pulse`` follow the disciplined time.
-- When ``GEN_CTRL.ENABLE`` is set, the node sends an Announce every ``GEN_ANNOUNCE_PERIOD`` and a Sync every ``GEN_SYNC_PERIOD`` core cycles to every port in MASTER state: one frame to a pair with a MASTER ring port, sent like a host frame with ``TDEST`` of that pair, and one frame to a MASTER interlink, sent like a host frame to that port alone. The transparent clock adds the time from the generator to the wire into the correctionField of each Sync. Generator frames go ahead of host frames in the local frame mux and use the buffer's generator reserve.
+- The servo steps the PTP time only at the first acquisition after core reset. When both copies of the first Sync reach it together, the first one steps the time and the other is dropped, as is every Sync received before a set of the PTP time (unit note *Servo*, section Samples around a set). After that it moves the time only by slews at ``SLEW_RATE``, so the time never moves back, also across a change of grandmaster, and ``pps`` and ``sample_pulse`` follow the disciplined time.
+- When ``GEN_CTRL.ENABLE`` is set, the node sends an Announce every ``GEN_ANNOUNCE_PERIOD`` and a Sync every ``GEN_SYNC_PERIOD`` core cycles to every port in MASTER state: one frame to a pair with a MASTER ring port, sent to both ring ports of that pair in the pair's format like a host frame with ``TDEST`` of that pair, and one frame to a MASTER interlink, sent like a host frame to that port alone. Unlike a host frame, the pair's frame never goes to the pair's interlink in RedBox modes, so an interlink gets generator frames only while it is MASTER itself, with portNumber 3 (port 4) or 4 (port 5). The transparent clock adds the time from the generator to the wire into the correctionField of each Sync. Generator frames go ahead of host frames in the local frame mux and use the buffer's generator reserve.
 - The Sync is one-step while ``GEN_CTRL.TWO_STEP`` is clear. Its originTimestamp is the PTP time at which it was generated, and origin plus correction is the PTP time of its SFD on the wire of each port, less the fraction of a nanosecond below the origin. With the error of the transmit timestamp, origin plus correction lies within -2.25 ns to +1.25 ns of that SFD time.
 - While ``GEN_CTRL.TWO_STEP`` is set, the Sync has the twoStep flag and the same originTimestamp and correction as a one-step Sync. Each Sync frame is followed by a Follow_Up (messageType 8, controlField 2, 44 bytes from the PTP header on) to the same ports, with the same sequenceId, sourcePortIdentity, domainNumber and logMessageInterval, preciseOriginTimestamp equal to the Sync's originTimestamp and a zero correctionField. On every port the Follow_Up leaves after its Sync and before the next Sync. preciseOriginTimestamp plus the correctionFields of Sync and Follow_Up is the PTP time of the Sync's SFD on that port, to the same bound as above.
 - The generator's Syncs, one- or two-step, are completed by the transparent clock, and its Follow_Ups are sent as built. Its two-step Syncs enter on the host port, so the step converter never holds them. A Follow_Up received on a GMII port is still never forwarded, and a two-step Sync received on a GMII port is converted as described under Step converter. ``GEN_SYNC_SENT`` and ``GEN_FOLLOW_UP_SENT`` count the frames taken by the local frame mux, one per group. A Sync that becomes due before the previous Sync and all its Follow_Ups were handed over is skipped and counted in ``GEN_LATE``.

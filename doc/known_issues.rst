@@ -34,13 +34,7 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failure
-   * - ``oc_first_pair``, ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``gen_two_step``
-     - The servo steps the PTP time twice when both copies of its first Sync reach it within a few core cycles, which happens at a node halfway round the ring from its grandmaster and at a PRP pair with equal cables. ``SERVO_STEPS`` reads 2 and the servo checker's ``a_step_unacquired`` fires. The rule is one step at the first acquisition after reset. Every other check of these tests passes.
+No test of ``make test`` fails on the current design. ``dv/tests/known_issues.txt`` is empty.
 
 Weaknesses
 ----------
@@ -100,3 +94,9 @@ Weaknesses
      - A full request queue under heavy load could in principle stretch it. The worst wait seen in the unit tests is 6 cycles.
    * - With two QuadBoxes on the same two rings and a link broken in one ring, a frame that one QuadBox's host sends into the other ring is lost to the nodes that only the sender itself could reach across the break (``quadbox_r4``).
      - The frame enters the broken ring only through the other QuadBox, and its copy that comes round to the sender is removed there as its own. The host chooses one ring for each frame. Whether a QuadBox's host frames should go into both rings, or its own frames be passed on when they come back from the other ring, is open. ``quadbox_r4`` leaves these frames out of its count at the cut-off node and still checks them port by port against the model.
+   * - The time base checks the nanoseconds of a set against 10^9 on the ``TIME_SET`` register, not on the value of a servo step, so a Sync with a malformed originTimestamp (nanoseconds of 10^9 or more) can be loaded by the first acquisition unchecked.
+     - The servo takes the origin as received. A bad value in the software register rejects the step instead, and the next sample retries.
+   * - A software time set while the servo runs flushes only the samples that have not reached the loop stage. Slews already past it still go out after the set.
+     - The flush covers the offset pipeline and the held sample, which is what the first-acquisition rule needs.
+   * - No test has a QuadBox become grandmaster.
+     - Its generator sends to each pair with a MASTER ring port, which ``bmc_ring`` shows for an HSR node on both pairs.

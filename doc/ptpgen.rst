@@ -64,7 +64,7 @@ A two-step Sync is built and completed in exactly the same way, apart from its t
 Frame path
 ----------
 
-The generator frames take the path of host frames with the node's own TDEST. The forwarding rules mark a generator frame by its generator flag on port 6:
+The generator frames take the path of host frames with the node's own TDEST, with one difference. A host frame to a RedBox pair also goes to the pair's interlink, but a generator frame to a pair goes to the pair's two ring ports only. An interlink gets the generator's frames only from its own group, while it is MASTER, so a slave or passive interlink never sees this node's Syncs and Announces and a MASTER interlink never gets two copies. The forwarding rules mark a generator frame by its generator flag on port 6:
 
 - A generator Sync, one- or two-step, has ``ptp_event`` set on its GMII copies, so the rewriter completes it. A two-step Sync from a GMII port never has it and is held by the step converter instead, but the step converter holds only frames from GMII ports and ignores the PTP records of port 6, so it never holds the generator's Sync.
 - A Follow_Up has no ``ptp_event`` and leaves as built.
