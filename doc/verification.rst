@@ -884,7 +884,7 @@ Proofs
 
 A bounded proof with depth N checks every run of N cycles from reset, and the first cycle holds the reset. An induction proof holds for every reachable state. The commit logic is proved by induction, and the other units only up to the depths given.
 
-The depths are set by the time limit of 420 s per task with two tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. We lowered ``dupdisc:first_copy`` from 24 to 23 and ``queue:once`` from 16 to 13 cycles, because the last steps no longer finished in time. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. The planted fault of ``queue:once`` shows in cycle 13, the last one the bound checks.
+The depths are set by the time limit of 420 s per task with two tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. We lowered ``dupdisc:first_copy`` from 24 to 23 and ``queue:once`` from 16 to 13 cycles, because the last steps no longer finished in time. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. The planted fault of ``queue:once`` shows in cycle 13, the last one the bound checks. The cover task ``fwd:reach`` has 600 s instead of 300 s since the QuadBox added the other ring's ports to the forwarding candidates. It took 195 s alone and ran past 300 s two at a time on a loaded machine.
 
 .. list-table::
    :header-rows: 1

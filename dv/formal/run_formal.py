@@ -21,7 +21,7 @@ PROOFS = [
     ("dupdisc", "reach", "cover", 300),
     ("fwd", "originator", "bmc", 420),
     ("fwd", "once_per_port", "bmc", 420),
-    ("fwd", "reach", "cover", 300),
+    ("fwd", "reach", "cover", 600),
     ("commit", "boundary", "prove", 300),
     ("commit", "whole_set", "prove", 300),
     ("commit", "frame_set", "prove", 300),
