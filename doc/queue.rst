@@ -56,6 +56,8 @@ The queue works in a round of two cycles. The enqueue half places one entry: it 
 
 For each egress the scheduler keeps the best non-empty list (lowest rank) and a registered copy of that list's head entry. ``deq_o.valid`` is high only while the copy belongs to the current best list, so when a higher list becomes non-empty the offer is withdrawn for a few cycles and then replaced. The offer may therefore drop or change before it is taken. A choice takes effect only when the reader takes the entry, which the reader does only at a frame boundary and, on a GMII port, only once the MAC has nearly sent the current frame (the buffer manager's note, section Readers). A ring copy enqueued during the tail of a local frame is therefore still chosen ahead of the next local frame.
 
+The order is strict and local entries do not age, so a local entry waits as long as ring entries keep its egress busy. A RedBox interlink takes every ring frame of its pair besides the node's own host frames, and it is the egress where this shows. In the reconfiguration run (``make reconfig``) a host copy waited on the interlink behind ring copies sent back to back until the interlink was taken out, and was then flushed and counted in ``drop_flush``, long after both ring copies of the frame had left. We keep the strict order because the specification bounds the wait of ring frames, not of local ones.
+
 Depth limits and drops
 ----------------------
 

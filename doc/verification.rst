@@ -1087,7 +1087,7 @@ Touched ports and the rule
 
 A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. While a node is a QuadBox, both its pairs count as touched.
 
-A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The destinations of a frame are the host of every node of its network, for frames received on a port of that pair, and the interlink of every node of the network.
+A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The destinations of a frame are the host of every node of its network, for frames received on a port of that pair, and the interlink of every node of the network.
 
 For every frame and every destination whose pair is untouched over the frame's window:
 

@@ -240,12 +240,18 @@ class rsp_model_reconfig;
       bit bridged = quadbox_within(from, to);
       for (int node = 0; node < RC_NODES; node++) begin
         for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-          bit pair_touched = touched(node, pair, from, to);
           for (int kind = HOST; kind <= LINK; kind++) begin
             int count = (kind == HOST) ? frame.host_count[node][pair] :
                 frame.wire_count[node][link_port(
                 pair
             )];
+            // A host frame's copy to its own interlink is a local copy queued behind every ring
+            // copy of that interlink, so it can still wait there after its ring copies have left.
+            bit own_link = kind == LINK && node == frame.node && pair == frame.pair
+                && !frame.from_link;
+            realtime to_dest = (own_link && count == 0 && frame.sent_at + UNSEEN_WINDOW > to) ?
+                frame.sent_at + UNSEEN_WINDOW : to;
+            bit pair_touched = touched(node, pair, from, to_dest);
             string where = $sformatf(
                 "frame %0d (n%0d pair %0d %s to %012x, sent at %0.1f ns): %s of n%0d pair %0d",
                 id,

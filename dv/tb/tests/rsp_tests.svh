@@ -29,6 +29,7 @@
 `include "tests/commit_sweep_tests.svh"
 `include "tests/quadbox_tests.svh"
 `include "tests/reconfig_tests.svh"
+`include "tests/redbox_link_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -88,6 +89,7 @@ function automatic bit select_test(string name);
     "redbox_prp_pair": rsp_tb_env::budget = 400_000;
     "redbox_r2_sv": rsp_tb_env::budget = 400_000;
     "redbox_host_interlink": rsp_tb_env::budget = 150_000;
+    "redbox_link_other_commit": rsp_tb_env::budget = 400_000;
     "redbox_dr4": rsp_tb_env::budget = 150_000;
     "redbox_proxy_table": rsp_tb_env::budget = 3_000_000;
     "ring_two_step": rsp_tb_env::budget = 100_000;
@@ -191,6 +193,7 @@ task automatic run_test(string name);
     "redbox_prp_pair": test_redbox_prp_pair();
     "redbox_r2_sv": test_redbox_r2_sv();
     "redbox_host_interlink": test_redbox_host_interlink();
+    "redbox_link_other_commit": test_redbox_link_other_commit();
     "redbox_dr4": test_redbox_dr4();
     "redbox_proxy_table": test_redbox_proxy_table();
     "ring_two_step": test_ring_two_step();
