@@ -96,9 +96,10 @@ def top_jobs(root, sim, rows):
     jobs = []
     for row in rows:
         test, seed = row[0], (row[1] if len(row) > 1 else "1")
-        params = [f"-G{word}" for word in row[2:] if "=" in word]
+        params = [f"-G{word}" for word in row[2:] if "=" in word and not word.startswith("+")]
+        plusargs = [word for word in row[2:] if word.startswith("+")]
         argv = sim + ["-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top", "tb_top",
-                      *params, f"+test={test}", f"+seed={seed}", "--seed", seed,
+                      *params, f"+test={test}", f"+seed={seed}", "--seed", seed, *plusargs,
                       f"+rundir={build}/runs/{test}@{seed}"]
         jobs.append((f"{test}@{seed}", argv, "top"))
     return jobs
