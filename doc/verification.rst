@@ -724,6 +724,10 @@ These tests put pairs in HSR-SAN and HSR-PRP RedBox mode and check every port of
      - 1
      - Pair 0 is an HSR-SAN RedBox and pair 1 an HSR-PRP RedBox on LAN B. Twenty host frames (GOOSE, IPv4 and Syncs, short and long) go to both pairs. Each leaves both ring ports tagged and its interlink once, at least 60 bytes before any trailer, untagged on the SAN and with a LAN B trailer holding the ring copies' sequence number on the PRP LAN (Syncs without trailer).
      - R5
+   * - ``redbox_link_other_commit``
+     - 1
+     - Pair 0 is an HSR-SAN RedBox, then an HSR-PRP RedBox. In each phase 80 host frames of 40 to 1,400 bytes go to pair 0 while ports 2, 3 and 5 are committed 10 times between a ring of two and a PRP pair, each time with a new node address. Every frame leaves ports 0 and 1 tagged once with one sequence number and port 4 once, untagged or with a LAN A trailer of that number, and no port of pair 1. No drop counter moves, and ``DROP_FLUSH`` moves only on pair 1. This test does not use the reference model.
+     - R5 under commits of the other pair
    * - ``redbox_dr4``
      - 1
      - Pair 0 as an HSR-SAN RedBox learns two SAN nodes, removes a ring frame from one and sends a unicast to it to the interlink alone. After a commit to HSR node mode the proxy entries are gone, and frames from the former proxy node on both ring ports are forwarded and delivered and never counted in ``OWN``, as are unicasts to it.
