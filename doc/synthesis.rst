@@ -128,7 +128,7 @@ left unbounded until layout.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (peer delay, step converter, proxy node table, servo, best-master unit and generator included). The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included). The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -136,23 +136,23 @@ The figures below were measured by ``make synth`` on the RTL of the current tree
    * - Item
      - Result
    * - core clock, worst slack by the layout estimate
-     - +25 ps (the peer delay unit's arithmetic stage), at least +25 ps everywhere else
+     - +1 ps (the peer delay unit's arithmetic stage)
    * - core clock, worst slack of the netlist before buffering
-     - -2,063 ps (the read address of the queue's next-pointer RAM, 33 loads on 32 rows of macros)
+     - -2,508 ps (the read address of the queue's next-pointer RAM, 33 loads on 32 rows of macros)
    * - GMII receive clocks, worst slack of the netlist
-     - +979 ps
+     - +948 ps
    * - GMII transmit clocks, worst slack of the netlist
-     - +2,572 ps
+     - +2,563 ps
    * - standard cells
-     - 447,382 cells, 119,801 of them registers
+     - 455,548 cells, 120,771 of them registers
    * - total area with macros
-     - 228,773 um\ :sup:`2`
+     - 229,637 um\ :sup:`2`
    * - macros
      - 143 (``fakeram7_2048x39``, ``fakeram_256x64``, ``fakeregfile_128x64``)
 
-The estimate is sensitive to small changes of the RTL. Earlier runs on nearly the same RTL gave a worst estimate between +2 ps and +54 ps, each time on a different path, so the margin is small.
+The estimate is sensitive to small changes of the RTL. Runs on nearly the same RTL gave a worst estimate between +1 ps and +54 ps, each time on a different path, so the margin is small.
 
-``make synth`` groups the failing netlist paths by start and end register (``violator_groups.txt``, beside the netlist). A group counts as fan-out when it meets the clock once every stage that drives eight or more loads, and the stage behind it, takes at most 150 ps, which is what a buffer tree gives it. The other groups are depth paths. Of the 104 groups, 51 are depth paths. We list the worst depth path of each unit, with its slack in the netlist and with its heavy stages taken at 150 ps.
+``make synth`` groups the failing netlist paths by start and end register (``violator_groups.txt``, beside the netlist). A group counts as fan-out when it meets the clock once every stage that drives eight or more loads, and the stage behind it, takes at most 150 ps, which is what a buffer tree gives it. The other groups are depth paths. Of the 147 groups, 72 are depth paths. We list the worst depth path of each unit, with its slack in the netlist and with its heavy stages taken at 150 ps.
 
 .. list-table::
    :header-rows: 1
@@ -161,52 +161,44 @@ The estimate is sensitive to small changes of the RTL. Earlier runs on nearly th
      - Netlist slack (ps)
      - Buffered (ps)
      - Path
+   * - servo, csr
+     - -736
+     - -736
+     - the frequency limit into the servo's integrator clamp
    * - mac
-     - -678
-     - -678
+     - -723
+     - -723
      - the seconds of the receive timestamp into the timestamp register (a single add)
+   * - csr
+     - -641
+     - -641
+     - the 32-bit counters of the supervision, servo, best-master, generator and proxy registers (a single add)
    * - ptpgen
-     - -617
-     - -617
+     - -635
+     - -635
      - the 32-bit period counters (a single decrement)
    * - bufmgr, tagger
-     - -569
-     - -429
+     - -563
+     - -290
      - the reader's action FIFO pointer to the tagger's length and last-word logic
-   * - servo, csr
-     - -546
-     - -546
-     - the frequency limit into the servo's integrator clamp
-   * - csr
-     - -519
-     - -519
-     - the 32-bit counters of the servo, best-master and generator registers (a single add)
    * - pdelay
-     - -501
-     - -388
-     - the exchange state into the missed-response counters (a single add behind a select)
+     - -517
+     - -517
+     - the 32-bit counters of requests and responses sent (a single add)
    * - servo
-     - -355
-     - -38
+     - -473
+     - -390
      - the registered pair mean into the partial products of the multiplies
-   * - tagger
-     - -307
-     - -103
-     - ``head_at_tag`` into the tagger's output FIFO
-   * - bmc, csr
-     - -259
-     - -259
-     - the best-master events into their counters
-   * - timebase
-     - -98
-     - -93
-     - the top chunk of the residence counter
-   * - tc
-     - -5
-     - -5
-     - the low half of the residence time into the correctionField sum
+   * - servo
+     - -436
+     - -410
+     - the residence time of the last set into the compare of every sample's receive time (109 loads)
+   * - fwd, queue
+     - -265
+     - -265
+     - the issue stage's job into the queue's reservation total
 
-Most of these are single adds of 32 bits or more, which the netlist builds as ripple chains of the smallest cells and the estimate meets once they are sized. The counters of the PTP units would need a carry split or a counter RAM like the port counters to meet the clock in the netlist without sizing.
+Most of these are single adds or compares of 32 bits or more, which the netlist builds as ripple chains of the smallest cells and the estimate meets once they are sized. The counters of the PTP units would need a carry split or a counter RAM like the port counters to meet the clock in the netlist without sizing.
 
 Fan-out nets are left to layout buffering. The heaviest are these.
 
@@ -218,27 +210,24 @@ Fan-out nets are left to layout buffering. The heaviest are these.
      - Netlist slack (ps)
    * - read address of the queue's next-pointer RAM (32 rows of macros)
      - 33
-     - -2,063
+     - -2,508
    * - the copy counter's address into the read address of the 16 rows of ``u_count``
      - 16
-     - -1,131
+     - -1,336
    * - the readers' status address into the read address of the 16 rows of ``u_end``
      - 17
-     - -1,042
-   * - ``SERVO_CTRL`` into the time base's control (the servo's enable selects ``freq_adj`` and the slews)
-     - 34
-     - -722
+     - -978
+   * - the servo's error into the integral partial products
+     - 37
+     - -456
    * - ``BMC_HOLDOFF`` into the per-port state timers
-     - 17
-     - -493
-   * - the rewriter's state into the MAC's transmit input register
-     - 38
-     - -420
-   * - the classifier's byte count into its end-record FIFO
-     - 94
-     - -290
+     - 19
+     - -390
    * - the queue's enqueue entry into the write address of the next-pointer RAM rows
      - 33
-     - -235
+     - -372
+   * - the rewriter's state into the MAC's transmit input register
+     - 29
+     - -367
 
 ``make synth`` also writes the area of every unit instance (``units.txt``) and the worst paths into, out of and inside each unit (``unit_paths.txt``) beside the netlist.
