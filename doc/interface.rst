@@ -364,7 +364,7 @@ The duplicate table gives the rules "never twice out one port" and "deliver to t
 - A copy that ended errored does not count as sent, but a later copy with the same key is held until its own FCS is known. So a corrupt frame never circulates, and a corrupt first copy never blocks the good one.
 - Entries are forgotten after ``FORGET_TIME`` x 2^14 core cycles. An entry of another domain or of an earlier epoch of the domain never discards a frame.
 
-The node keeps one 16-bit sequence counter for both pairs. It is zero after core reset, advances by one for every redundant host frame that is queued on at least one port and for every HSR-tagged peer delay frame, and wraps. Host frames sent to one port alone (``TDEST`` 8 to 13) do not use it.
+The node keeps one 16-bit sequence counter for both pairs. It is zero after core reset, advances by one for every redundant host frame that is queued on at least one port and for every HSR-tagged peer delay frame, and wraps. A PTP host frame to a pair in PRP node mode leaves without a trailer and takes no number. Host frames sent to one port alone (``TDEST`` 8 to 13) do not use it.
 
 Cut-through and priority
   Ring-to-ring copies leave by cut-through when ``CUT_THROUGH`` is set in the ingress port's set. The transmit side starts a frame only at a frame boundary and takes ring traffic ahead of link-local PTP frames, generator frames and local frames, in that order, and the highest VLAN priority (PCP, or the ingress port's default priority) first within a class. A ring frame therefore waits behind at most one local frame already on the wire.
@@ -406,7 +406,7 @@ Ports A and B of a pair in PRP node mode are the node's connections to LAN A and
      - A and B, each with a trailer that holds the node's next sequence number, the LAN of the egress port and the LSDU size
    * - host, TDEST = pair
      - PTP
-     - A and B unchanged, without a trailer, no duplicate check
+     - A and B unchanged, without a trailer, no duplicate check, and no number of the node's sequence counter
 
 Every decision is made at the end record of a good frame, so an errored frame reaches nobody. The source address is not compared with the node address, so a frame of this node that comes back on a LAN is treated like any other. The duplicate key of a frame with a trailer is the source address and the trailer's sequence number, and the copy that arrives first is delivered. A redundant host frame registers its key with both LAN ports as candidates, so it takes one number of the node's sequence counter and its two copies carry the same number. A valid trailer whose LAN identifier differs from the LAN of the port counts ``WRONG_LAN``, and the frame is still delivered. A frame counts ``UNIQUE`` when a copy was queued for the host, and ``DUPLICATE`` when the table was asked, the host had queue credit and no copy was granted.
 

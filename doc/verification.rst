@@ -235,7 +235,10 @@ Two exceptions follow from the PTP key, which holds the path identifier. The hos
 
 Residence and latency are both taken between the timestamp points of the specification, which the PHY models record (the rising edge that samples the SFD on receive, the edge that starts driving it on transmit). The board also writes an expectation file for every transmit pcap, with the HSR tag fields, the PRP trailer fields, the VLAN identifier and the PTP header fields of each matched frame, for ``check_pcap.py``. Trailer fields are written only for IPv4 frames, because tshark finds a trailer only behind a payload whose length it knows.
 
-The model covers HSR node mode and both RedBox modes on both pairs, QuadBox mode, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model PRP node mode, supervision frames sent by a pair in QuadBox mode, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly. The delivery model of the reconfiguration run (section Reconfiguration run) covers PRP node mode at the level of deliveries, not bytes.
+The model covers HSR node mode, PRP node mode and both RedBox modes on both pairs, QuadBox mode, the proxy node table, one-step Syncs and Announces, two-step conversion on ring ports and RedBox interlinks, the supervision frames and the host port. It does not model supervision frames sent by a pair in QuadBox mode, the PTP generators (peer-delay frames are left out of the comparison and the peer delay tests check them with their own checks), queue limits, buffer exhaustion or the forget time of the duplicate table. Tests of those check counts directly.
+
+PRP node mode
+  A LAN port decides every frame at its end, and an errored frame reaches nobody. A good non-PTP frame with a valid trailer, for the node address or a group, goes through the duplicate table keyed by its source and trailer number with the host as the only candidate, so the first copy reaches the host without its trailer. Two copies that end within the race window may be served in either order, so either may be the one delivered, but exactly one is. Every other frame for the node or a group reaches the host once per copy received, a valid trailer removed, PTP frames only with ``PTP_TO_HOST``. Other unicasts reach nobody, and no LAN frame reaches a GMII port. ``WRONG_LAN`` counts every good frame whose valid trailer names the other LAN, and ``UNIQUE`` and ``DUPLICATE`` follow the rule of the interface specification with the host as the only port that matters. A host frame for the pair leaves both LAN ports padded to 60 bytes with a trailer of the port's LAN and the node's next number, and registers that key on both LAN ports. A PTP host frame leaves both ports padded but otherwise unchanged, is not registered, and still takes a number, because the interface specification advances the counter for every redundant host frame (section Forwarding in HSR node mode). The LAN of each port is kept in the model's set and taken at the frame's header time.
 
 RedBox pairs
   Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
@@ -653,7 +656,7 @@ These cases of the design review belong to parts that are not built yet. Their r
 PRP node tests
 --------------
 
-These tests run one switch with pair 0 in PRP node mode (``PORT_CTRL.MODE`` = 1 on ports 0, 1 and 4, ``LAN`` set on port 1) and pair 1 as an HSR node. The PHY models on port 0 and port 1 play LAN A and LAN B, and the frames from the PRP source are IPv4 packets so that tshark finds their trailers. The reference model does not cover PRP, so every check counts frames and compares bytes directly. The tests live in ``dv/tb/tests/prp_tests.svh``.
+These tests run one switch with pair 0 in PRP node mode (``PORT_CTRL.MODE`` = 1 on ports 0, 1 and 4, ``LAN`` set on port 1) and pair 1 as an HSR node. The PHY models on port 0 and port 1 play LAN A and LAN B, and the frames from the PRP source are IPv4 packets so that tshark finds their trailers. Apart from ``prp_pair_model``, which runs two switches against the reference model, these tests count frames and compare bytes directly. They live in ``dv/tb/tests/prp_tests.svh``.
 
 .. list-table::
    :header-rows: 1
@@ -667,6 +670,9 @@ These tests run one switch with pair 0 in PRP node mode (``PORT_CTRL.MODE`` = 1 
    * - ``prp_host_stalled``
      - ``RING_LIMIT`` is 4 and the host takes nothing while 16 LAN A copies and the LAN B copies of the first 6 arrive, each B copy within one frame time of its A copy. The host then drains and gets 4 or 5 frames. The LAN B copies of the last 10 frames follow, and each of these 10 frames must now reach the host exactly once. No frame arrives twice. ``DROP_CREDIT`` of port 0 equals the A copies that did not reach the host, and on port 1 ``DROP_CREDIT`` plus ``DUPLICATE`` equals the B copies that did not.
      - DR2
+   * - ``prp_pair_model``
+     - Two switches with both pairs in PRP node mode, LAN A between the ports 0 and LAN B between the ports 1, and ``PTP_TO_HOST`` set. Both hosts send random frames to each other, to a group and to nobody, 40 to 1,500 bytes with a quarter shorter than 60, some with a VLAN tag, one-step Syncs, and IPv4 frames whose payload ends in a false trailer (wrong LSDU size, LAN identifier 0xC or suffix 0x88FA). The receive cables are 100 ns and 900 ns long, so the copies of each direction arrive in one order, and the lengths are swapped for the last phase. In the middle phase LAN B is cut both ways for 25 to 40 µs. At the end a doubly attached node outside the test sends on pair 1 of node 1: a group frame whose first copy carries the wrong LAN, a unicast for node 1 and one for node 0, frames with false trailers on both LANs, a Sync with a trailer and a frame on the interlink. Every port of both switches against the model, tshark on the trailer fields of every LAN transmit pcap, and ``UNIQUE``, ``DUPLICATE`` and ``WRONG_LAN`` of ports 0 to 3 of both switches against the model. Each LAN port of each switch must have delivered and discarded at least five frames surely, so both orders were met. The test needs ``NUM_NODES=2`` and lives in ``dv/tb/tests/prp_model_tests.svh``.
+     - PRP node forwarding, PRP trailer, sequence counter
    * - ``prp_commit_end``
      - Pair 0 starts as an HSR node. In each of 53 steps a 300-byte tagged group frame arrives on port 0, its copy arrives on port 1 200 ns later, and the write to ``COMMIT`` of ports 0, 1 and 4 (shadow sets in PRP node mode) completes one core cycle later than in the step before, from 30 ns before the last byte on port 0 to 100 ns after it. The host must get the frame once, untagged, from port 0 and under the old set, never with its tag. A PRP frame pair sent after the commit must reach the host once, and pair 0 then returns to HSR for the next step.
      - DR1

@@ -1,5 +1,6 @@
 typedef class rsp_model_stepconv;
 typedef class rsp_model_quadbox;
+typedef class rsp_model_prp;
 
 // EXPECTED OUTPUT
 
@@ -50,6 +51,7 @@ class rsp_model_rx;
   bit                    held;  // two-step Sync, decided when the step converter releases it
   bit                    deliver_interlink;
   bit                    from_interlink;  // taken from the interlink of a RedBox pair
+  bit                    lan;  // LAN of the ingress port, PRP node mode
   bit             [ 6:0] cross_out;  // ports of the other ring of a QuadBox
   bit                    flux;  // met a commit of QuadBox membership
   rsp_pkg::mode_e        mode;  // mode of the set the frame started under
@@ -92,6 +94,7 @@ class rsp_model_config;
   bit interlink_lan[rsp_pkg::NUM_PAIRS];
   bit [2:0] interlink_net_id[rsp_pkg::NUM_PAIRS];
   bit enable[rsp_pkg::NUM_PORTS];
+  bit lan[rsp_pkg::NUM_PORTS];
 endclass
 
 class rsp_model_event;
@@ -119,6 +122,7 @@ class rsp_model_node;
   bit [2:0] net_id[rsp_pkg::NUM_PAIRS];
   bit cut_through[rsp_pkg::NUM_PAIRS];
   bit enable[rsp_pkg::NUM_PORTS];
+  bit lan[rsp_pkg::NUM_PORTS];  // LAN bit of each port, 1 is LAN B
   bit ptp_to_host;
   bit [rsp_pkg::NUM_GMII-1:0] sup_to_host;  // SUP_TO_HOST
   longint link_delay[rsp_pkg::NUM_GMII];  // ns * 2^16 added to forwarded event messages
@@ -164,11 +168,13 @@ class rsp_model_node;
   int own_removed;
   rsp_model_stepconv stepconv;
   rsp_model_quadbox quadbox;
+  rsp_model_prp prp;
 
   function new(int index, bit [47:0] addr);
     id = index;
     stepconv = new(this);
     quadbox = new(this);
+    prp = new(this);
     for (int q = 0; q < rsp_pkg::NUM_PAIRS; q++) begin
       mode[q] = rsp_pkg::MODE_HSR;
       node_addr[q] = addr;
@@ -176,6 +182,9 @@ class rsp_model_node;
       cut_through[q] = 1'b1;
     end
     foreach (enable[p]) enable[p] = 1'b1;
+
+    // LAN B on port B of each pair, as the tests configure it
+    foreach (lan[p]) lan[p] = p < rsp_pkg::NUM_RING && p[0];
     foreach (link_delay[p]) link_delay[p] = 0;
     foreach (own_count[p]) own_count[p] = 0;
     foreach (wrong_lan_count[p]) wrong_lan_count[p] = 0;
@@ -209,6 +218,7 @@ class rsp_model_node;
     settings.interlink_lan = interlink_lan;
     settings.interlink_net_id = interlink_net_id;
     settings.enable = enable;
+    settings.lan = lan;
     change.at = at;
     change.kind = EV_CONFIG;
     change.settings = settings;
@@ -228,6 +238,7 @@ class rsp_model_node;
     interlink_lan = settings.interlink_lan;
     interlink_net_id = settings.interlink_net_id;
     enable = settings.enable;
+    lan = settings.lan;
   endfunction
 
   // PROXY NODE TABLE
@@ -565,6 +576,10 @@ class rsp_model_node;
       else rx.ring_out = -2;
       return;
     end
+    if (mode[pair] == rsp_pkg::MODE_PRP) begin
+      prp.header(rx);
+      return;
+    end
     if (!hsr_ring(pair)) begin
       rx.ring_out = -2;
       return;
@@ -656,6 +671,10 @@ class rsp_model_node;
     if (enable[rx.port] && rx.good && rx.frame.ptp_msg() == rsp_pkg::PTP_FOLLOW_UP)
       stepconv.follow_up(rx);
     if (!enable[rx.port] || rx.ring_out == -2) return;
+    if (rx.mode == rsp_pkg::MODE_PRP) begin
+      prp.finish(rx);
+      return;
+    end
     if (rx.from_interlink) begin
       if (rx.good) interlink_frame(rx);
       return;
@@ -823,6 +842,10 @@ class rsp_model_node;
       out = frame.copy();
       out.pad();
       if (enable[port]) add(port, out, 1'b1, 1'b1, 1'b0, rsp_pkg::HOST_PORT, now, 0);
+      return;
+    end
+    if (mode[pair] == rsp_pkg::MODE_PRP) begin
+      prp.host_send(frame, pair, now);
       return;
     end
 

@@ -8,6 +8,7 @@ package rsp_model_pkg;
   `include "rsp_model_node.svh"
   `include "rsp_model_ptp.svh"
   `include "rsp_model_quadbox.svh"
+  `include "rsp_model_prp.svh"
   `include "rsp_model_board.svh"
   `include "rsp_model_probe.svh"
   `include "rsp_ptp_peer.svh"

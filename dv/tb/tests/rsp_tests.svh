@@ -30,6 +30,7 @@
 `include "tests/quadbox_tests.svh"
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
+`include "tests/prp_model_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -131,6 +132,7 @@ function automatic bit select_test(string name);
     "quadbox_commit": rsp_tb_env::budget = 600_000;
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
+    "prp_pair_model": rsp_tb_env::budget = 600_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -235,6 +237,7 @@ task automatic run_test(string name);
     "quadbox_commit": test_quadbox_commit();
     "reconfig_short": test_reconfig_short();
     "reconfig_run": test_reconfig_run();
+    "prp_pair_model": test_prp_pair_model();
     default: ;
   endcase
 endtask
