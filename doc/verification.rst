@@ -364,10 +364,10 @@ Measurements
      - worst 520 ns (``data``) and 528 ns (``data_vlan``), 1,459 sizes each, 592 ns (``sync``), 584 ns (``sync_vlan``)
    * - ``latency_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
-     - worst 13,056 ns (``data``) and 12,848 ns (``data_vlan``) over 100 ring frames each
+     - worst 13,120 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
-     - worst 2.472 ns over 10,040 Syncs, 1.900 ns over the 40 two-step Syncs held up to 1 ms
+     - worst 2.477 ns over 10,040 Syncs, 1.995 ns over the 40 two-step Syncs held up to 1 ms
 
 These figures come from one run of each in the simulator, seed 1, on the RTL of the current tree (``make latency``, ``make tc-accuracy``).
 
