@@ -531,7 +531,7 @@ Results
      - Result
    * - ``oc_accuracy``, seed 1
      - std with both directions at most 0.8 x std with one
-     - 17.88 ns with both directions, 23.90 ns with one, ratio 0.748 (1,000 Syncs each)
+     - 17.92 ns with both directions, 23.92 ns with one, ratio 0.749 (1,000 Syncs each)
    * - ``oc_failover``, seed 1
      - offset below 1 µs, time never back
      - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 143.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
