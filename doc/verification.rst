@@ -1021,7 +1021,7 @@ Assumptions
 Reconfiguration run
 -------------------
 
-The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the eight seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each, in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
+The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the ten seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each (the last two with QuadBox changes), in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
 
 Topology and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,12 +1090,14 @@ Three loops make the changes at once: one on the ring of four and one on each ne
 
 The shares are those of a draw. A port taken out is put back by the next change of its loop without a draw, so about a quarter of the changes take a port out and another quarter put one back, and a ring is broken for one wait and one change at a time.
 
+A QuadBox change takes the lock of the node's network of two before it reads the configuration of pair 1, and it gives a QuadBox only when both nodes of that network are HSR nodes and the node has every port in service. Otherwise it toggles the node address of pair 0 instead. A QuadBox gives pair 1 the node address of pair 0, and taking it apart keeps that address. A network of two with a QuadBox gives its turns back to the ring loop, and once the ring loop has ended it takes the QuadBox apart itself.
+
 A change writes ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` of the three ports of the pair as software would, then ``COMMIT`` with those three ports, and polls ``COMMIT`` and ``DOMAIN.ROUND0`` or ``ROUND1`` until both are clear. In 35 % of the changes each ``COMMIT`` write waits for a frame to start on a ring port of the pair and comes 100 to 500 ns after it, inside the frame, since every frame lasts at least 624 ns on the line. The run counts the commits that found a frame on those lines when the write was done (``mid_frame``). The other commits fall wherever the load puts them.
 
 Touched ports and the rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. While a node is a QuadBox, both its pairs count as touched.
+A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined, and both pairs of the node as touched, from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending.
 
 A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The destinations of a frame are the host of every node of its network, for frames received on a port of that pair, and the interlink of every node of the network.
 
@@ -1106,9 +1108,9 @@ For every frame and every destination whose pair is untouched over the frame's w
 - it gets exactly one when the source's pair is untouched and a clean path exists. On the ring of four a path is clean when, in one direction, every node from the source to the destination is untouched, the ports on the path are enabled at both ends of each cable, and no node between them takes the frame as its own unicast. On a network of two a path is clean when both nodes are in the same mode and one cable has both its ports enabled. A RedBox's host frame to its own interlink and a SAN frame to the RedBox's own host need no path,
 - otherwise it may get the frame or not.
 
-Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once, and no frame reaches a host or interlink of the other pair unless a QuadBox was in place during its window. The model computes the paths from the configuration of each node at the send time, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
+Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once, and no frame reaches a host or interlink of the other pair unless the rings of a QuadBox were joined during its window. The model computes the paths from the configuration of each node at the send time, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
 
-A destination of a touched pair may lose the frame. It must still get at most one copy, and the pair's GMII ports must still send at most one good copy, unless a change within the window gave the pair a new mode, node address or QuadBox membership. Only those changes advance the epoch, so a port taken out or put back leaves the duplicate table's entries in force. After a change of epoch the run only counts the destinations that got a frame more than once (``touched_twice``), which the specification allows in two ways: an entry of an earlier epoch never discards a frame, so a node whose address or mode has just changed can deliver a frame again, and while a network of two is half HSR and half PRP, each node gets both copies of the other's frames without a usable tag or trailer and delivers both.
+A destination of a touched pair may lose the frame. It must still get at most one copy, and the pair's GMII ports must still send at most one good copy, unless a change within the window gave the pair a new mode, node address or QuadBox membership. Only those changes advance the epoch, so a port taken out or put back leaves the duplicate table's entries in force. After a change of epoch the run only counts the destinations that got a frame more than once (``touched_twice``), which the specification allows in two ways: an entry of an earlier epoch never discards a frame, so a node whose address or mode has just changed can deliver a frame again, and while a network of two is half HSR and half PRP, each node gets both copies of the other's frames without a usable tag or trailer and delivers both. A frame that a node sent on pair 1 just before it became a QuadBox comes back with a source that is no longer the node address and an entry of the old epoch, so it crosses into the ring of four and reaches the hosts there.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
@@ -1142,8 +1144,17 @@ Results
      - 0
      - 0
      - 0 stray, no drop, 8 commits inside a frame
+   * - ``make reconfig``, seeds 19 and 20 (QuadBox changes) run alone
+     - 250, of which 21 gave or took a QuadBox
+     - 1,308, of which 552 had a destination held to the rule
+     - 1,105 destinations
+     - 0
+     - 0
+     - 0 stray, no drop, 1 ``DROP_FLUSH``, 110 extra copies after a change of epoch, 101 commits inside a frame. Seed 19 fails the coverage floor (501 of 2,340 destinations held to the rule, 21 %)
 
 The mean busy share of the ring-of-four links was 0.67 to 0.74 per seed and that of the pair-1 links 0.72 to 0.75, below the offered 83 % and 80 % because a port out breaks a ring and a network of two spends part of the time half converted. The eight seeds of ``make reconfig`` took 1,371 s of wall time in parallel, on a machine that other jobs kept loaded with about 50 runnable processes. One ``reconfig_short`` run takes about 2 minutes of processor time.
+
+A QuadBox counts as touched for as long as it stands, so every destination of its node and every path through it is left open. A QuadBox stood for about half of seed 19, which leaves fewer than a quarter of the destinations held to the rule, and the run fails on that floor. Holding a standing QuadBox to the rules needs paths through it in the delivery model, which it does not have yet.
 
 Both losses are the same case: a host frame of a RedBox pair that leaves both ring ports but never its own interlink, while a change of the node's other pair from a ring of two to a PRP pair is in progress. No drop counter moves. Other host frames of the same RedBox before and after reach the interlink, and so do the copies of the other RedBoxes of the ring. Seed 13, frame 350: node 3 (HSR-PRP RedBox since 289.3 µs, no change of pair 0 until 402.2 µs) sends a 420-byte group frame at 382.9 µs, its ring copies leave at 386.3 µs and 390.2 µs, and pair 1 of node 3 is committed from 375.8 µs to 397.6 µs. Seed 18, frame 747: node 2 (HSR-SAN RedBox since 630.0 µs, no change of pair 0 until 769.7 µs) sends a 468-byte group frame at 753.6 µs, both ring copies leave at 754.2 µs, and pair 1 of node 2 is committed from 736.8 µs to 757.3 µs. The rules of the RedBox modes send a redundant host frame to the interlink as well.
 
@@ -1152,4 +1163,4 @@ Assumptions
 
 - The specification gives no bound on how long a commit takes. The run allows 200,000 core cycles for a commit and its epoch round.
 - Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
-- With ``+reconfig_quadbox=1`` the two rings of a QuadBox carry each other's group frames, so every share of the load table is halved, which keeps each link near 80 % while the rings are joined. That run is meant for a build with QuadBox forwarding, which this tree does not have.
+- With ``+reconfig_quadbox=1`` the two rings of a QuadBox carry each other's group frames, so every share of the load table is halved, which keeps each link near 80 % while the rings are joined.

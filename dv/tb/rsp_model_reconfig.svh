@@ -4,6 +4,8 @@
 //   rc.set_config(node, pair, cfg, at)     configuration of a node's pair from `at` on
 //   rc.touch(node, pair, from, to, new_epoch)  the node's pair was being changed within
 //                                          [from, to], with a new mode or node address
+//   rc.rings_joined(node, at)              the rings of the node are joined from `at` on
+//   rc.rings_parted(node, at)              and apart again from `at` on
 //   rc.sent(id, node, pair, from_link, dst, at)
 //   rc.seen_host(id, node, port, at)       frame on m_axis of node, received on port
 //   rc.seen_wire(id, node, port, at)       good copy on the transmit lines of a GMII port
@@ -49,6 +51,8 @@ class rsp_model_reconfig;
   realtime touch_from[RC_NODES][NUM_PAIRS][$];
   realtime touch_to[RC_NODES][NUM_PAIRS][$];
   bit touch_epoch[RC_NODES][NUM_PAIRS][$];
+  realtime joined_from[RC_NODES][$];
+  realtime joined_to[RC_NODES][$];
   rc_frame_rec frames[int];
   int unknown_seen;
   int seen_errored;
@@ -76,6 +80,17 @@ class rsp_model_reconfig;
     touch_epoch[node][pair].push_back(new_epoch);
   endfunction
 
+  // A QuadBox joins the rings from the first COMMIT write that gives it, since its ports take the
+  // new set at their own frame boundaries, until the change that takes it apart is done.
+  function void rings_joined(int node, realtime at);
+    joined_from[node].push_back(at);
+    joined_to[node].push_back(1.0e18);
+  endfunction
+
+  function void rings_parted(int node, realtime at);
+    joined_to[node][$] = at;
+  endfunction
+
   function rc_pair_cfg_t cfg_at(int node, int pair, realtime at);
     rc_pair_cfg_t cfg = cfg_list[node][pair][0];
     foreach (cfg_from[node][pair][i]) begin
@@ -84,12 +99,12 @@ class rsp_model_reconfig;
     return cfg;
   endfunction
 
-  // A QuadBox pair counts as touched for as long as it is one.
+  // Both pairs of a QuadBox count as touched while its rings are joined.
   function bit touched(int node, int pair, realtime from, realtime to);
     foreach (touch_from[node][pair][i]) begin
       if (touch_from[node][pair][i] <= to && touch_to[node][pair][i] >= from) return 1'b1;
     end
-    return quadbox_pair_within(node, pair, from, to);
+    return joined(node, from, to);
   endfunction
 
   // Only a change of mode, node address or QuadBox membership starts a new epoch, after which
@@ -100,15 +115,12 @@ class rsp_model_reconfig;
           touch_to[node][pair][i] >= from)
         return 1'b1;
     end
-    return quadbox_pair_within(node, pair, from, to);
+    return joined(node, from, to);
   endfunction
 
-  function bit quadbox_pair_within(int node, int pair, realtime from, realtime to);
-    foreach (cfg_from[node][pair][i]) begin
-      realtime ends = (i + 1 < cfg_from[node][pair].size()) ? cfg_from[node][pair][i+1] : to;
-      if (cfg_list[node][pair][i].mode == MODE_QUADBOX && cfg_from[node][pair][i] <= to &&
-          ends >= from)
-        return 1'b1;
+  function bit joined(int node, realtime from, realtime to);
+    foreach (joined_from[node][i]) begin
+      if (joined_from[node][i] <= to && joined_to[node][i] >= from) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -116,9 +128,7 @@ class rsp_model_reconfig;
   // A QuadBox joins both pairs of its node, so its frames may show up on the other pair.
   function bit quadbox_within(realtime from, realtime to);
     for (int node = 0; node < RC_NODES; node++) begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        if (quadbox_pair_within(node, pair, from, to)) return 1'b1;
-      end
+      if (joined(node, from, to)) return 1'b1;
     end
     return 1'b0;
   endfunction

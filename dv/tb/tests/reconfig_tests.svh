@@ -18,6 +18,7 @@ int rc_started;
 int rc_done;
 int rc_mid_frame;
 int rc_next_id;
+bit rc_ring_ended;
 int rc_ring_out_node;  // node with a ring port of pair 0 out of service, or -1
 int rc_pair_out_node[2];  // the same per network of pair 1
 int rc_kinds[string];
@@ -242,16 +243,22 @@ semaphore rc_network_lock[3];
 
 task automatic rc_quadbox_change(int node);
   int network = 1 + node / 2;
-  rsp_model_pkg::rc_pair_cfg_t ring = rc_now[node][0];
-  rsp_model_pkg::rc_pair_cfg_t pair = rc_now[node][1];
-  bit give = ring.mode != MODE_QUADBOX;
-  if (give && (ring.mode != MODE_HSR || pair.mode != MODE_HSR || ring.enable != 3'b111 ||
-               pair.enable != 3'b111)) begin
+  rsp_model_pkg::rc_pair_cfg_t ring;
+  rsp_model_pkg::rc_pair_cfg_t pair;
+  bit give;
+
+  // Read pair 1 only under the lock, because a change of the network of two may be under way.
+  rc_network_lock[network].get();
+  ring = rc_now[node][0];
+  pair = rc_now[node][1];
+  give = ring.mode != MODE_QUADBOX;
+  if (give && (ring.mode != MODE_HSR || pair.mode != MODE_HSR || rc_now[node^1][1].mode != MODE_HSR
+               || ring.enable != 3'b111 || pair.enable != 3'b111)) begin
+    rc_network_lock[network].put();
     ring.addr = rc_addr(node, 0, ring.addr == rc_addr(node, 0, 1'b0));
     rc_apply('{node}, 0, '{ring}, "node address changed");
     return;
   end
-  rc_network_lock[network].get();
   ring.mode = give ? MODE_QUADBOX : MODE_HSR;
   pair.mode = ring.mode;
   pair.addr = ring.addr;
@@ -263,6 +270,8 @@ task automatic rc_quadbox_change(int node);
     rc_busy[node][1] = 1'b1;
     rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from);
     to = $realtime + RC_GUARD;
+    if (give) rc_model.rings_joined(node, from);
+    else rc_model.rings_parted(node, to);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       rc_model.touch(node, p, from, to, 1'b1);
       rc_model.set_config(node, p, p == 0 ? ring : pair, to);
@@ -296,19 +305,25 @@ task automatic rc_change_loop(int network);
     end
     if (network == 0) rc_ring_change();
     else begin
+      int quadbox_node = -1;
       rc_network_lock[network].get();
-      // A QuadBox node changes only through the ring loop.
-      // A network with a QuadBox changes only through the ring loop, so the turn goes back.
-      if (rc_now[2*network-2][1].mode == MODE_QUADBOX ||
-          rc_now[2*network-1][1].mode == MODE_QUADBOX) begin
+      for (int node = 2 * network - 2; node < 2 * network; node++) begin
+        if (rc_now[node][1].mode == MODE_QUADBOX) quadbox_node = node;
+      end
+
+      // A network with a QuadBox changes only through the ring loop, so the turn goes back. Once
+      // the ring loop has ended, this loop takes the QuadBox apart itself, or it would wait forever.
+      if (quadbox_node >= 0) begin
         rc_network_lock[network].put();
-        rc_started--;
+        if (rc_ring_ended) rc_quadbox_change(quadbox_node);
+        else rc_started--;
         continue;
       end
       rc_pair_change(network - 1);
       rc_network_lock[network].put();
     end
   end
+  if (network == 0) rc_ring_ended = 1'b1;
 endtask
 
 // TRAFFIC
@@ -450,6 +465,7 @@ task automatic rc_run(int changes);
   if (!$value$plusargs("reconfig_quadbox=%d", rc_quadbox)) rc_quadbox = 1'b0;
   rc_model = new();
   rc_ring_out_node = -1;
+  rc_ring_ended = 1'b0;
   rc_pair_out_node = '{-1, -1};
   for (int node = 0; node < 4; node++) rc_apb_lock[node] = new(1);
   foreach (rc_network_lock[i]) rc_network_lock[i] = new(1);
