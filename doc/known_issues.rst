@@ -32,7 +32,7 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``make test`` fails on the current design. ``dv/tests/known_issues.txt`` is empty.
+No test of ``make test`` fails on the current design. ``dv/tests/known_issues.txt`` is empty. Outside ``make test``, seed 19 of ``make reconfig`` (one of the two seeds with QuadBox changes) fails its own coverage floor: it loses, duplicates and strays nothing, but only 501 of 2,340 destinations (21 %) were held to the exactly-once rule against the 25 % it requires, because a standing QuadBox leaves every path through it open in the delivery model.
 
 Weaknesses
 ----------
@@ -100,3 +100,5 @@ Weaknesses
      - Its generator sends to each pair with a MASTER ring port, which ``bmc_ring`` shows for an HSR node on both pairs.
    * - The reconfiguration run offers 80 to 83 % load on every link, but the links were 67 to 75 % busy on average over the eight base seeds of ``make reconfig``.
      - A port taken out breaks the ring for a while, and a network of two spends part of the time half converted between a ring and a PRP pair, so less traffic crosses the links than is offered. The run did not raise the offered load to make up for it.
+   * - The delivery model of the reconfiguration run treats a standing QuadBox as touched, so no destination at its node or path through it is held to the exactly-once rule, and it allows a frame at the other pair whenever any QuadBox of the network was joined during the frame's window.
+     - The model does not follow paths through a QuadBox. The QuadBox ring tests check those paths against the byte-level model.

@@ -1156,7 +1156,7 @@ The mean busy share of the ring-of-four links was 0.67 to 0.74 per seed and that
 
 A QuadBox counts as touched for as long as it stands, so every destination of its node and every path through it is left open. A QuadBox stood for about half of seed 19, which leaves fewer than a quarter of the destinations held to the rule, and the run fails on that floor. Holding a standing QuadBox to the rules needs paths through it in the delivery model, which it does not have yet.
 
-The first full run of the eight base seeds reported two lost frames (seeds 13 and 18). Both were a RedBox's own host frame queued for its own interlink behind ring copies, and flushed into ``DROP_FLUSH`` when a later change took that interlink out, after the model had closed the frame's window. The window of such a copy is now longer (see the rules above), and the test ``redbox_link_other_commit`` checks at the top that such frames reach the interlink while the other pair is committed. The figures above are from the run after that change. The eight seeds then took 784 s of wall time in parallel.
+The first full run of the eight base seeds reported two lost frames (seeds 13 and 18). Both were a RedBox's own host frame queued for its own interlink behind ring copies, and flushed into ``DROP_FLUSH`` when a later change took that interlink out, after the model had closed the frame's window. The window of such a copy is now longer (see the rules above), and the test ``redbox_link_other_commit`` checks at the top that such frames reach the interlink while the other pair is committed. The figures above are from the run after that change. The ten seeds of that run took 784 s of wall time in parallel.
 
 Assumptions
 ~~~~~~~~~~~
