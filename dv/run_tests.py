@@ -184,6 +184,7 @@ def main():
                 if line.startswith("WORST") or line.startswith("MEASURE"):
                     print(f"      {line}")
                 if line.startswith("MEASURE reconfig "):
+                    totals["runs"] = totals.get("runs", 0) + 1
                     for word in line.split()[2:]:
                         key, _, value = word.partition("=")
                         if value.isdigit():
@@ -191,7 +192,7 @@ def main():
 
     if totals:
         summary = " ".join(f"{key}={value}" for key, value in totals.items())
-        print(f"TOTAL reconfig {summary} runs={len(jobs)} wall_s={time.time() - start:.0f}")
+        print(f"TOTAL reconfig {summary} wall_s={time.time() - start:.0f}")
 
     for name in known_failed:
         print(f"known issue, still failing: {name}")
