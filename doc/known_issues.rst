@@ -102,3 +102,5 @@ Weaknesses
      - A port taken out breaks the ring for a while, and a network of two spends part of the time half converted between a ring and a PRP pair, so less traffic crosses the links than is offered. The run did not raise the offered load to make up for it.
    * - The delivery model of the reconfiguration run treats a standing QuadBox as touched, so no destination at its node or path through it is held to the exactly-once rule, and it allows a frame at the other pair whenever any QuadBox of the network was joined during the frame's window.
      - The model does not follow paths through a QuadBox. The QuadBox ring tests check those paths against the byte-level model.
+   * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
+     - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.

@@ -25,6 +25,16 @@ class rsp_model_quadbox;
     return 1'b0;
   endfunction
 
+  // An earlier copy of the key that met such a commit may or may not have taken the ports of the
+  // other ring, so the table state it left is open to every later copy of the key.
+  function bit key_met_flux(rsp_model_rx rx);
+    rsp_model_rx copies[$] = node.key_frames[rx.key];
+    foreach (copies[i]) begin
+      if (copies[i] != rx && copies[i].flux && copies[i].hdr_time < rx.hdr_time) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function bit member(int pair);
     return node.mode[pair] == rsp_pkg::MODE_QUADBOX;
   endfunction
@@ -51,7 +61,7 @@ class rsp_model_quadbox;
     bit sole = frame.dst() == rx.node_addr;
     bit forward;
     rx.mode = rsp_pkg::MODE_QUADBOX;
-    rx.flux = in_flux(rx.hdr_time, rx.end_time);
+    rx.flux = in_flux(rx.hdr_time, rx.end_time) || key_met_flux(rx);
     rx.use_table = 1'b1;
     if (frame.is_ptp()) begin
       rx.arrival_set = 1'b0;
