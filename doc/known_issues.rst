@@ -25,7 +25,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI within ten minutes
-     - ``.ci/run`` (``make ci``: lint, 86 tests, synthesis lint, the servo model and 38 mutants) took 10 min 28 s on a clean clone with eight otherwise idle cores, and 13 min 39 s while other runs shared the machine. The four-node tests of the RedBox modes, the step converter, the ordinary clock and supervision take one to three minutes each.
+     - ``.ci/run`` (``make ci``: lint, 111 tests, synthesis lint, the servo model and 38 mutants) took 16 min 45 s on a clean clone with an empty HOME and otherwise idle cores. The QuadBox ring tests of six and seven switches take four to eight minutes each, and the other multi-switch tests of the redundancy modes, the step converter, the ordinary clock, the commit sweeps and the reconfiguration run take one to six minutes each.
    * - 400 MHz core clock at the slow corner
      - Synthesis (``make synth``) meets it by its layout estimate with 1 ps to spare, on the whole tree, and runs on nearly the same RTL gave between +1 ps and +54 ps. The written netlist misses it by 2,508 ps on fan-out nets left to layout buffering (the worst is the read address of the queue's 32-row next-pointer RAM) and by up to 736 ps on depth paths, most of them single adds or compares of 32 bits or more (the servo's frequency clamp, the MAC's timestamp seconds, the counters of the PTP registers, the generator's period counters, the servo's new compare of receive times against the last set) and the buffer reader's action FIFO into the tagger. This is the best figure after two rounds of RTL fixes. Layout has not been run, so closure is not shown. The Synthesis note lists the paths by unit in its section Results.
 
@@ -104,3 +104,5 @@ Weaknesses
      - The model does not follow paths through a QuadBox. The QuadBox ring tests check those paths against the byte-level model.
    * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
+   * - The same seed of ``quadbox_commit`` drew different traffic in different checkouts of one commit: the box's first commit finished at 133.5 µs in some folders and at 142.7 µs in another, on the same RTL and testbench. So a seed does not pin the stimulus of a test exactly.
+     - The cause is not found. Both runs pass with the current model, and the failing one led to the model change listed above.
