@@ -25,6 +25,7 @@ rtl/common/rsp_ram_sp.sv
 rtl/common/rsp_ram_1r1w.sv
 rtl/common/rsp_sync_fifo.sv
 rtl/common/rsp_sync_level.sv
+rtl/common/rsp_event_counter.sv
 rtl/common/rsp_sync_toggle.sv
 rtl/common/rsp_async_fifo.sv
 rtl/mac/rsp_mac_rx.sv
