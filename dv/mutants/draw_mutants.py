@@ -40,6 +40,24 @@ SHARES = {
     "supgen": (1, "unit_supgen"),
 }
 
+# Parts of a unit that its first draw left without a row, drawn from their own files.
+PARTS = {
+    "proxy": (2, "unit_proxy", ["rtl/fwd/rsp_fwd_proxy.sv", "rtl/csr/rsp_csr_proxy.sv"]),
+    "commit": (2, "unit_csr", ["rtl/csr/rsp_csr_commit.sv"]),
+    "host_tx": (2, "unit_host", ["rtl/host/rsp_host_tx.sv"]),
+    "bufmgr_rd": (2, "unit_bufq", ["rtl/bufmgr/rsp_bufmgr_rd.sv"]),
+    "mac_tx": (1, "unit_mac", ["rtl/mac/rsp_mac_tx.sv"]),
+    "fwd_rules": (1, "unit_fwd", ["rtl/fwd/rsp_fwd_rules.sv"]),
+    "fwd_park": (1, "unit_fwd_park", ["rtl/fwd/rsp_fwd_park.sv"]),
+    "fwd_enq": (1, "unit_fwd", ["rtl/fwd/rsp_fwd_enq.sv"]),
+    "queue_credit": (1, "unit_credit", ["rtl/queue/rsp_queue_credit.sv"]),
+    "classifier_ptp": (1, "unit_classifier", ["rtl/classifier/rsp_classifier_ptp.sv"]),
+    "pdelay_calc": (1, "unit_pdelay", ["rtl/pdelay/rsp_pdelay_calc.sv"]),
+    "csr_counters": (1, "unit_csr", ["rtl/csr/rsp_csr_counters.sv"]),
+    "servo_sample": (1, "unit_servo", ["rtl/servo/rsp_servo_sample.sv"]),
+    "timebase_pulse": (1, "time_set_slew", ["rtl/timebase/rsp_timebase_pulse.sv"]),
+}
+
 OPERATORS = [
     ("eq-to-ne", r" == ", " != "),
     ("ne-to-eq", r" != ", " == "),
@@ -74,9 +92,11 @@ def random_source(path):
     path.write_bytes(stream)
 
 
-def candidates(unit):
+def candidates(unit, files=None):
     lines = []
-    for source in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    sources = [ROOT / name for name in files] if files else sorted(
+        (ROOT / "rtl" / unit).glob("*.sv"))
+    for source in sources:
         if source.name.endswith("_chk.sv"):
             continue
         rel = source.relative_to(ROOT)
@@ -119,16 +139,19 @@ def main():
     random_source(source)
 
     rows = list(existing)
-    for unit, (share, test) in SHARES.items():
+    draws = [(unit, share, test, None) for unit, (share, test) in SHARES.items()]
+    draws += [(unit, share, test, files) for unit, (share, test, files) in PARTS.items()]
+    for unit, share, test, files in draws:
         if unit in drawn_units:
             continue
-        pool = candidates(unit)
+        pool = candidates(unit, files)
         if not pool:
             print(f"draw_mutants: no RTL for {unit} yet, not drawn")
             continue
         control = [line for line in pool if line[2] == "control"]
         data = [line for line in pool if line[2] == "data"]
-        want_control = (share + 1) // 2
+        # An odd share takes its extra control line on every other row, to keep the halves even
+        want_control = (share + next_id % 2) // 2
         picked = shuf(control, want_control, source)
         picked += shuf(data, share - len(picked), source)
         if len(picked) < share:
