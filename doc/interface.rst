@@ -247,7 +247,7 @@ A frame is the bytes from the destination address to the end of the payload, wit
 Switch to host (``m_axis``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each frame is preceded by one status beat with ``TUSER`` high and ``TKEEP`` all ones. The frame follows with ``TUSER`` low, formatted as for ``s_axis`` (HSR tag and PRP trailer removed, no FCS). A frame that is shorter than 60 bytes once its tag or trailer is removed is padded with zero bytes to 60, as it would be on a GMII port. ``m_axis_tready`` may be held low for any time. A stalled host never stalls ring forwarding: frames for the host that find its queue full are dropped and counted in ``DROP_CREDIT`` of their ingress port.
+Each frame is preceded by one status beat with ``TUSER`` high and ``TKEEP`` all ones. The frame follows with ``TUSER`` low, formatted as for ``s_axis`` (HSR tag and PRP trailer removed, no FCS). A frame that is shorter than 60 bytes once its tag or trailer is removed is padded with zero bytes to 60, as it would be on a GMII port. ``m_axis_tready`` may be held low for any time. ``m_axis_tlast`` is low in every cycle in which ``m_axis_tvalid`` is low, and from reset on. A stalled host never stalls ring forwarding: frames for the host that find its queue full are dropped and counted in ``DROP_CREDIT`` of their ingress port.
 
 .. list-table:: Status beat
    :header-rows: 1

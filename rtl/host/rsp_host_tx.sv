@@ -65,7 +65,8 @@ module rsp_host_tx
 
   assign m_axis_tdata = beat_out.data;
   assign m_axis_tkeep = beat_out.keep;
-  assign m_axis_tlast = beat_out.last;
+  // The FIFO storage has no reset, so last is gated to stay known while no beat is shown
+  assign m_axis_tlast = beat_out.last && m_axis_tvalid;
   assign m_axis_tuser = beat_out.user;
 
   // EVENTS
