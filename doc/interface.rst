@@ -68,7 +68,9 @@ Port receive reset
   A frame being received is cut. When its first word has already crossed into the core, the frame is delivered to the core as errored, counted in ``ERRORED`` and never sent store-and-forward, and a cut-through copy already leaving another port ends with a bad FCS. A frame whose first word has not crossed yet is lost whole and counted in ``RX_RESET_LOST``, and so are whole frames still in the port FIFO. With a core that keeps up, this happens when the reset falls within about 100 ns after the SFD. A frame whose reset is first sampled at the receive clock edge right after its SFD edge is ignored and counted nowhere, and so is a frame whose preamble begins during the reset or the flush. The port takes no frame while its receive domain or the core is in reset, and starts again only at a preamble that begins after both are out of reset and the port FIFO has finished its flush (at most 8 receive clock cycles).
 
 Port transmit reset
-  ``gmii_tx_en`` and ``gmii_tx_er`` are low. A frame being transmitted is cut. While the transmit domain is in reset, frames queued for the port are taken from the queue and discarded, so the buffer never fills behind a port in reset. Each frame discarded this way counts ``TX_RESET_DROP``. The frame cut on the wire and a frame still whole in the port's transmit FIFO are not counted there. The first frame started after the reset ends is sent whole.
+  ``gmii_tx_en`` and ``gmii_tx_er`` are low. A frame being transmitted is cut. While the transmit domain is in reset, frames queued for the port are taken from the queue and discarded, so the buffer never fills behind a port in reset. The first frame started after the reset ends is sent whole.
+
+  ``TX_RESET_DROP`` counts every frame that the core hands to the port and that the port does not finish because of a transmit reset: the frame cut on the wire, frames whole or in part in the port's transmit FIFO, and frames taken from the queue and discarded during the reset. The core counts a frame as handed over when its first word enters the transmit FIFO and as finished when the port reports the end of its FCS. At a transmit reset every frame handed over and not yet finished counts once, within 40 core cycles after the core sees the reset. So every frame handed to the port counts exactly once in ``TX_FRAMES`` or ``TX_RESET_DROP``. A frame whose FCS ended on the wire within 100 ns before the reset was asserted may be counted in either.
 
 Top-level ports
 ---------------
@@ -360,7 +362,7 @@ The duplicate table gives the rules "never twice out one port" and "deliver to t
 
 - The key is the source address and sequence number of the tag. PTP frames use a key of their own that also holds a PTP flag and the tag's path identifier, so they never share an entry with data frames of the same source.
 - A copy is sent to a port only if no other copy with the same key was sent there, or is being sent there, within the forget time. A copy sent while an earlier copy is still being received is held until its own end and sent only if the earlier copy ended errored. When the held copy ends first, it waits for the end of the earlier copy. In a single ring this never happens, because the copies from the two sides never want the same port, but it does in a QuadBox (section Forwarding in QuadBox mode).
-- A copy received good on a port marks that port, so the frame is never sent back to it. PTP Sync and Announce never mark their arrival port, so they travel the ring in both directions as IEC 62439-3 Annex A asks.
+- A copy received good on a port marks that port, so the frame is never sent back to it. PTP Sync and Announce never mark their arrival port, so they travel the ring in both directions as IEC 62439-3 Annex A asks. A QuadBox marks the arrival port of every copy, Sync and Announce included, and does so from the header (section Forwarding in QuadBox mode).
 - A copy that ended errored does not count as sent, but a later copy with the same key is held until its own FCS is known. So a corrupt frame never circulates, and a corrupt first copy never blocks the good one.
 - Entries are forgotten after ``FORGET_TIME`` x 2^14 core cycles. An entry of another domain or of an earlier epoch of the domain never discards a frame.
 
@@ -455,7 +457,7 @@ HSR-SAN RedBox
      - A and B, tagged with the node's next sequence number
    * - I
      - HSR-tagged
-     - nowhere
+     - nowhere (``LINK_TAGGED``)
    * - host, TDEST = pair
      - any
      - A and B tagged as in HSR node mode, and the interlink untagged
@@ -486,7 +488,7 @@ Duplicate table in RedBox modes
   Every key and table request of a ring frame is that of HSR node mode, with the interlink added to the candidates at the end record. The interlink's bit in the entry gives "to the interlink once per key", whichever ring port and whichever direction the copies arrive from. An interlink frame that goes to a ring port makes one end-time request at its good end with the key (source address, sequence number, PTP flag, path 0), where the sequence number is the trailer's or the node's next number as above. The request sets the interlink's bit as the arrival port and asks for A, B and the host. An interlink frame for the node address alone makes no request and takes no sequence number. A redundant host frame registers its key with the ring ports and the interlink as candidates.
 
 Counters in RedBox modes
-  A frame received on a ring port of a RedBox pair counts ``UNIQUE`` when a copy was queued for the host or the interlink, and ``DUPLICATE`` when the table was asked, the host or the interlink had queue credit, and neither was granted. A frame received on the interlink counts ``UNIQUE`` when a copy was queued for any port, and ``DUPLICATE`` when the table was asked, some destination had credit and none was granted. ``OWN`` counts ring frames removed because their source is the node address or a proxy node. Interlink frames count ``ERRORED`` and ``DROP_CREDIT`` as on any port.
+  A frame received on a ring port of a RedBox pair counts ``UNIQUE`` when a copy was queued for the host or the interlink, and ``DUPLICATE`` when the table was asked, the host or the interlink had queue credit, and neither was granted. A frame received on the interlink counts ``UNIQUE`` when a copy was queued for any port, and ``DUPLICATE`` when the table was asked, some destination had credit and none was granted. ``OWN`` counts ring frames removed because their source is the node address or a proxy node. Interlink frames count ``ERRORED`` and ``DROP_CREDIT`` as on any port. A good HSR-tagged frame received on an interlink whose frame set is enabled and in a RedBox mode counts ``LINK_TAGGED`` of the interlink at its end record. An errored one counts ``ERRORED`` only.
 
 Proxy node table
 ~~~~~~~~~~~~~~~~
@@ -539,7 +541,7 @@ A QuadBox joins two HSR rings in one node. Ring 1 is pair 0 (ports 0 and 1) and 
      - nowhere
    * - host, TDEST = pair
      - any
-     - both ring ports of that pair, tagged as in HSR node mode with the node's next sequence number, never the other ring
+     - all four ring ports, each copy tagged with the node's next sequence number and the path identifier of its egress port, as in HSR node mode
    * - host, TDEST 8 to 13
      - any
      - as in HSR node mode
@@ -552,20 +554,21 @@ The rules of the table are applied as follows:
 - A PTP frame goes to ring ports only when it is a Sync or an Announce and its destination is not the node address. It then goes to the same ports as a tagged frame of its destination. Follow_Up and peer delay frames are never forwarded. A PTP frame reaches the host only when ``PTP_TO_HOST`` is set in the ingress port's set. Copies of a one-step Sync to ring ports of either ring have their correctionField updated by the transparent clock with the link delay of the ingress port.
 - A good two-step Sync on a QuadBox port is held by the step converter as on any ring port, and at its release it is decided at its end, with store-and-forward copies to the destinations of the table above, each a converted one-step Sync.
 - Supervision frames received on a QuadBox port are group frames, so they are sent to the other port of the same ring and into the other ring, reach the host by ``SUP_TO_HOST`` and count ``SUPERVISION_RX``.
-- A host frame with ``TDEST`` of a pair is registered in the duplicate table in domain 0 with the epoch of the active set of the pair's port A.
+- A host frame with ``TDEST`` of a QuadBox pair goes into both rings, so that a break in either ring loses it for no node. Its ``TDEST`` pair is a QuadBox pair when the active mode of the pair's port A is QuadBox. The ports of that pair are destinations while they are enabled, and the ports of the other ring under the rule of the first bullet. All copies carry one number of the node's sequence counter, which advances once. The frame is registered in the duplicate table in domain 0 with the epoch of the active set of the pair's port A, with every port it is queued on as a candidate. Generator frames are sent to one port (``TDEST`` 8 to 13) and are not affected.
 
 Duplicate table in QuadBox mode
   All four ring ports are one domain (domain 0) with one epoch. A frame from a QuadBox port uses the key of HSR node mode, the domain 0 and the epoch of its set. Because the tag is kept, every copy of a frame in either ring has the same key, and one entry holds the states of all four ring ports and the host. The duplicate rules of HSR node mode apply to the four ports together:
 
+  - At the header of every tagged frame that the table above sends to a ring port (own frames, frames for the node address alone, PTP messages other than Sync and Announce and two-step Syncs excepted), the ingress port becomes provisional when its state is clear. This mark is made with or without cut-through, and for Sync and Announce too.
   - At the header of a cut-through frame, each destination with queue credit is sent the frame when its state is clear, and becomes provisional. A destination that is provisional or sent-errored is held until the frame's own good end. A destination that is firm is not sent.
-  - At a good end the provisional ports of the header become firm, then the ingress port becomes firm (not for Sync and Announce), then the held destinations, the host and, without cut-through, every destination with queue credit are asked for. Each is sent when it is clear or sent-errored and becomes firm. A held destination that is still provisional waits for the end of the copy that holds it. It is sent if that copy ends errored, and dropped if it ends good. A destination without queue credit at the end is dropped and counts ``DROP_CREDIT``.
-  - At an errored end the provisional ports of the header become sent-errored, and nothing is sent to the host.
+  - At a good end the provisional ports of the header, the ingress port included, become firm, then the ingress port becomes firm (Sync and Announce too), then the held destinations, the host and, without cut-through, every destination with queue credit are asked for. Each is sent when it is clear or sent-errored and becomes firm. A held destination that is still provisional waits for the end of the copy that holds it. It is sent if that copy ends errored, and dropped if it ends good. A destination without queue credit at the end is dropped and counts ``DROP_CREDIT``.
+  - At an errored end the provisional ports of the header, the ingress port included, become sent-errored, and nothing is sent to the host.
 
   So a frame leaves each of the four ports at most once with a good FCS within the forget time (a copy cut through from a corrupt copy leaves with a bad FCS and can be followed by a good one), the host gets it once, and a frame that crossed to the other ring and comes back to the QuadBox round that ring is discarded. A corrupt first copy never blocks the good one. For example, when a corrupt first copy received on port 0 was cut through to ports 2 and 3, the good copy from port 1 is held for ports 2 and 3 at its header and sent to both at its good end.
 
-  The ingress port becomes firm only at the good end. A copy whose header is decided while an earlier copy of its key is still being received can therefore be cut through to the port of that earlier copy. This happens when a frame comes back round the other ring before its first copy has ended, and that port then gets the frame once more. Sync and Announce never mark their ingress port, so one that comes back round the other ring is sent once to the port of the first ring it came in on, and it goes on round that ring to its source, which removes it as its own.
+  Because the ingress port is marked at the header, a copy that comes back round the other ring while the first copy is still being received is held for the first copy's port and never cut through to it. It is sent there at its own good end only when the first copy ended errored, and is dropped for that port when the first copy ended good. A Sync or Announce that comes back round the other ring finds the ports of the ring it came from marked and is never sent back into that ring. A two-step Sync is decided only at its release, and its ingress port is marked then.
 
-  At most four decisions wait at once, and a fifth is dropped for its waiting ports. A decision waits only when its copy started within a few nanoseconds after the copy that holds it and ended first, so no port has two waiting decisions, and the port of the holding copy has none. In a QuadBox at most three decisions wait at once.
+  A decision waits only when its copy started within a few nanoseconds after the copy that holds it and ended first, so no port has two waiting decisions, and the port of the holding copy has none. A waiting decision never loses its ports. Forwarding keeps four waiting decisions, and a further decision that must wait is held back until one of the four is done. This delays the decisions behind it and loses nothing.
 
 Counters in QuadBox mode
   A frame received on a QuadBox port counts ``UNIQUE`` when a copy was granted to the host or to a port of the other ring, at its header or at its end. It counts ``DUPLICATE`` when the table was asked, the host or a port of the other ring was a destination with queue credit at the header or the end, and none of them was granted. A decision that waits is counted when its last wait is over. ``OWN`` counts tagged frames whose source is the node address. ``ERRORED`` and ``DROP_CREDIT`` count as on any port, and an errored frame counts neither ``UNIQUE`` nor ``DUPLICATE``.

@@ -864,7 +864,7 @@ Counter registers
      - COUNT
      - RO
      - 0x0
-     - frames taken from the queues and dropped whole while the transmit side was in reset (port 6: zero)
+     - frames handed to the port and not finished because of a transmit reset: cut on the wire, in the transmit FIFO, or taken from the queues during the reset (port 6: zero)
    * - 0x058
      - STEP_TIMEOUT
      - 31:0
@@ -893,6 +893,13 @@ Counter registers
      - RO
      - 0x0
      - good supervision frames taken into the buffer (port 6: zero)
+   * - 0x068
+     - LINK_TAGGED
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - good HSR-tagged frames received on a RedBox interlink and dropped (ports 0 to 3 and 6: zero)
 
 Every counter is 32 bits, wraps, and reads zero after core reset. A counter read returns the events of every cycle before its setup phase. Events of the setup cycle and later are kept and appear in the next read. The counters are kept in a RAM, so they can't be written or cleared by software, which takes differences instead.
 

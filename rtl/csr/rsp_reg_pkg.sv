@@ -478,6 +478,11 @@ package rsp_reg_pkg;
   localparam logic [31:0] REG_SUPERVISION_RX_WMASK = 32'h00000000;
   localparam int REG_SUPERVISION_RX_COUNT_LSB = 0;
   localparam int REG_SUPERVISION_RX_COUNT_W = 32;
+  localparam logic [15:0] REG_LINK_TAGGED = 16'h0068;
+  localparam logic [31:0] REG_LINK_TAGGED_RESET = 32'h00000000;
+  localparam logic [31:0] REG_LINK_TAGGED_WMASK = 32'h00000000;
+  localparam int REG_LINK_TAGGED_COUNT_LSB = 0;
+  localparam int REG_LINK_TAGGED_COUNT_W = 32;
 
   // PDELAY OFFSETS
   localparam logic [15:0] REG_PD_CTRL = 16'h0000;
