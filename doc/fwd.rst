@@ -173,7 +173,7 @@ In RedBox modes the other ring port is not a candidate for a unicast to a proxy 
    * - other
      - ``DUP_END`` with the interlink as arrival port, candidates A, B and the host, ``QC_LOCAL``
 
-The ring copies are ``FMT_TAG_ADD``, or ``FMT_RCT2TAG`` when the frame holds a valid trailer in HSR-PRP mode, and the host copy drops that trailer (``FMT_RCT_DEL``). The key's sequence number is the trailer's for a non-PTP frame with a valid trailer in HSR-PRP mode, and the node's next number otherwise (``node_seq``). In HSR-PRP mode both ring tags carry ``{net_id, lan}`` of the interlink's set (``path_fixed``). An HSR-tagged frame on an interlink is dropped. Every ring port and the host count towards ``unique_rx`` and ``dup_rx``.
+The ring copies are ``FMT_TAG_ADD``, or ``FMT_RCT2TAG`` when the frame holds a valid trailer in HSR-PRP mode, and the host copy drops that trailer (``FMT_RCT_DEL``). The key's sequence number is the trailer's for a non-PTP frame with a valid trailer in HSR-PRP mode, and the node's next number otherwise (``node_seq``). In HSR-PRP mode both ring tags carry ``{net_id, lan}`` of the interlink's set (``path_fixed``). An HSR-tagged frame on an interlink is dropped and counts ``link_tagged`` when it ends good. Every ring port and the host count towards ``unique_rx`` and ``dup_rx``.
 
 A good interlink frame from a unicast source learns its source for the interlink's pair when the frame's set and the interlink's active set are in a RedBox mode.
 
@@ -327,6 +327,8 @@ Events
      - a candidate port had no credit (one event per port)
    * - ``sup_rx``
      - an admitted supervision frame from a GMII port ended good, whatever its kind (own, duplicate or forwarded)
+   * - ``link_tagged``
+     - an admitted HSR-tagged frame from an interlink ended good while the frame's set is enabled and in a RedBox mode (the frame is dropped)
 
 Timing
 ------
@@ -407,6 +409,8 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
      - a port of the other ring without credit counts ``drop_credit``, and a frame whose counted ports all lack credit counts neither ``unique_rx`` nor ``dup_rx``
    * - ``ends_together``
      - pair 0 as an HSR-SAN RedBox, two tagged group frames of different keys on ports 0 and 1 with their headers in one cycle and their ends 0 to 3 cycles apart in either order, the queue taking an enqueue in every cycle or in every other cycle. Each frame goes to the other ring port by cut-through and to the host and the interlink (``FMT_TAG_DEL``, stored) once, counts ``unique_rx`` once and reports ``done`` once, and its last end-time copy is queued within 32 cycles of its end record with no later record driven
+   * - ``link_tagged``
+     - pair 0 as an HSR-SAN RedBox: a good tagged frame on port 4 is dropped and counts ``link_tagged`` once, an errored one counts ``err_rx`` only, an untagged one is forwarded, and a tagged frame on port 5 of a node pair counts nothing
    * - ``random``
      - 400 keys, each with one to four copies on distinct ring ports, headers and ends in random order, one copy in five errored, ports and the host without credit at random, cut-through on or off, group, unicast, node and Sync frames. A model of the port states in the testbench predicts every copy of every key and the ``unique_rx``, ``dup_rx``, ``err_rx`` and ``drop_credit`` counts after each key. When two waiting decisions of one key want the same port at one wake, either may take it, and such a key is checked for its totals per port only.
 

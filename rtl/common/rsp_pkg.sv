@@ -425,6 +425,7 @@ package rsp_pkg;
     logic own_rx;       // originator removal
     logic drop_credit;  // destination refused for lack of queue credit
     logic sup_rx;       // good supervision frame taken from a GMII port
+    logic link_tagged;  // good HSR-tagged frame dropped on a RedBox interlink
   } fwd_evt_t;
 
   typedef struct packed {

@@ -65,6 +65,7 @@ module rsp_csr_counters
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       event_bits[p] = {
+        fwd_evt[p].link_tagged,
         fwd_evt[p].sup_rx,
         step_evt[p].noslot,
         step_evt[p].orphan,

@@ -3,7 +3,7 @@ package rsp_csr_pkg;
   import rsp_pkg::*;
   import rsp_reg_pkg::*;
 
-  localparam int NUM_COUNTERS = 26;  // counters per port
+  localparam int NUM_COUNTERS = 27;  // counters per port
   localparam int COUNTER_W = 32;
 
   typedef enum logic [1:0] {

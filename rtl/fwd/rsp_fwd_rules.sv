@@ -286,6 +286,8 @@ module rsp_fwd_rules
       evt.err_rx = admitted && !rec.released && (errored || frame.kind == FR_BAD_DEST);
       evt.sup_rx = admitted && !rec.released && !errored && rec.fin.supervision
           && port != port_t'(HOST_PORT);
+      evt.link_tagged = admitted && !errored && is_interlink(port) && cfg_in.enable && redbox_in &&
+          frame.hsr;
 
       unique case (frame.kind)
         FR_RING_TAG: begin

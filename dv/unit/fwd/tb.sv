@@ -179,6 +179,7 @@ module tb;
   int err_count[NUM_PORTS];
   int credit_count[NUM_PORTS];
   int sup_count[NUM_PORTS];
+  int link_tagged_count[NUM_PORTS];
 
   int   cycle = 0;
   int   enq_cycles[$];  // cycle of each entry of enqueued
@@ -200,6 +201,7 @@ module tb;
         err_count[p] += int'(evt[p].err_rx);
         credit_count[p] += int'(evt[p].drop_credit);
         sup_count[p] += int'(evt[p].sup_rx);
+        link_tagged_count[p] += int'(evt[p].link_tagged);
       end
     end
   end
@@ -215,6 +217,7 @@ module tb;
       err_count[p] = 0;
       credit_count[p] = 0;
       sup_count[p] = 0;
+      link_tagged_count[p] = 0;
     end
   endfunction
 
@@ -1225,6 +1228,40 @@ module tb;
     end_test(start);
   endtask
 
+  // An HSR-tagged frame on the interlink of a RedBox pair is dropped and counts LINK_TAGGED
+  // when it ends good. An errored one counts ERRORED only, and under a node set it counts neither.
+  task automatic test_link_tagged();
+    int     start;
+    frame_d f;
+    start_test("link_tagged", start);
+    redbox_config();
+
+    f = ring_frame(4, 120, GROUP, 16'h120);
+    send(f, 1'b0);
+    check(sent_to(f.handle) == '0 && done_count(f.handle) == 1, $sformatf(
+          "tagged interlink frame sent to %b, %0d done", sent_to(f.handle), done_count(f.handle)));
+    check(link_tagged_count[4] == 1 && err_count[4] == 0, $sformatf(
+          "good tagged frame: LINK_TAGGED %0d ERRORED %0d", link_tagged_count[4], err_count[4]));
+
+    f = ring_frame(4, 121, PEER, 16'h121);
+    send(f, 1'b1);
+    check(link_tagged_count[4] == 1 && err_count[4] == 1, $sformatf(
+          "errored tagged frame: LINK_TAGGED %0d ERRORED %0d", link_tagged_count[4], err_count[4]));
+
+    f = ring_frame(4, 122, GROUP, 16'h122);
+    f.hsr = 1'b0;
+    send(f, 1'b0);
+    check(link_tagged_count[4] == 1 && sent_to(f.handle) != '0, "untagged interlink frame");
+
+    // Port 5 under an HSR node set drops every frame without counting it here
+    f = ring_frame(5, 123, GROUP, 16'h123);
+    send(f, 1'b0);
+    check(sent_to(f.handle) == '0 && link_tagged_count[5] == 0, "tagged frame on a node interlink");
+    check(link_tagged_count[0] == 0 && link_tagged_count[1] == 0 && link_tagged_count[HOST_PORT] == 0,
+          "LINK_TAGGED on another port");
+    end_test(start);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1240,6 +1277,7 @@ module tb;
     test_host_pair();
     test_credit();
     test_ends_together();
+    test_link_tagged();
     void'($urandom(32'd11));
     test_random(400);
     $display("%0d checks", checks);
