@@ -188,6 +188,8 @@ A good interlink frame from a unicast source learns its source for the interlink
      - both LAN ports with ``FMT_RCT_ADD``, registered with ``DUP_REG``; a PTP frame goes out unchanged and unregistered
    * - 0 or 1, pair in a RedBox mode
      - as in HSR mode, plus the interlink with ``FMT_ASIS`` (HSR-SAN, or PTP) or ``FMT_RCT_ADD`` (HSR-PRP)
+   * - 0 or 1, pair in QuadBox mode
+     - as in HSR mode, plus the ports of the other ring that are enabled and in QuadBox mode (``host_cross``), all in one ``DUP_REG``
    * - 8 to 13
      - port ``host_dest - 8`` unchanged, if that port is enabled
    * - 8 to 13, generator frame
@@ -195,7 +197,7 @@ A good interlink frame from a unicast source learns its source for the interlink
    * - any other
      - nothing, counts ``err_rx``
 
-The mode of a host frame's pair, its domain and its epoch are read from the active set of port 0 (pair 0) or port 2 (pair 1) at the end record. A QuadBox pair registers in domain 0, and port 2 of a QuadBox carries the epoch of domain 0. A host frame for a QuadBox pair goes to that pair only, as in HSR node mode. A generator frame is a port 6 frame with ``hdr_rec_t.gen`` set. Peer delay frames are link-local, so they never enter the duplicate table: a generated one is queued without a request, and a received tagged Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up makes no end-time request either (it may still go to the host when ``ptp_to_host`` is set).
+The mode of a host frame's pair, its domain and its epoch are read from the active set of port 0 (pair 0) or port 2 (pair 1) at the end record. A QuadBox pair registers in domain 0, and port 2 of a QuadBox carries the epoch of domain 0. A host frame for a QuadBox pair goes into both rings with one sequence number, so that a break in either ring loses it for no node. Generator frames name one port and keep to it. A generator frame is a port 6 frame with ``hdr_rec_t.gen`` set. Peer delay frames are link-local, so they never enter the duplicate table: a generated one is queued without a request, and a received tagged Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up makes no end-time request either (it may still go to the host when ``ptp_to_host`` is set).
 
 Table requests
 --------------
@@ -404,7 +406,7 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
    * - ``held_sync``
      - a two-step Sync from port 3 handed over, released and sent converted to ports 0, 1 and 2
    * - ``host_pair``
-     - host frames for each pair go to that pair only, tagged with the node's numbers and paths, and come back as own
+     - host frames for each pair go to all four ring ports, each copy tagged with one number of the node and the path of its egress port, and come back as own. With port 3 taken out of the QuadBox, a host frame for pair 0 goes to ports 0, 1 and 2 only
    * - ``credit``
      - a port of the other ring without credit counts ``drop_credit``, and a frame whose counted ports all lack credit counts neither ``unique_rx`` nor ``dup_rx``
    * - ``ends_together``

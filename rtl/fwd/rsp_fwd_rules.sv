@@ -138,6 +138,12 @@ module rsp_fwd_rules
   assign cross_cand = cross_bits & ((cross_a_up ? port_mask_t'(1) << cross_a : '0)
       | (cross_b_up ? port_mask_t'(1) << cross_b : '0));
 
+  // Other ring of a host frame's QuadBox pair
+  port_mask_t host_cross;
+
+  assign host_cross = (pair_mode != MODE_QUADBOX) ? '0 : frame.host_dest[0]
+      ? {5'b0, quad_up[1:0]} : {3'b0, quad_up[3:2], 2'b0};
+
   // HEADER RECORD
   logic link_net;  // the tag's network identifier is that of the PRP interlink
 
@@ -373,6 +379,9 @@ module rsp_fwd_rules
             job.cand[pair_b] = pair_b_up;
             if (redbox_pair && pair_link_up && !frame.gen) begin
               job.cand = job.cand | (port_mask_t'(1) << pair_link);
+            end
+            if (!frame.gen) begin
+              job.cand = job.cand | host_cross;
             end
             job.fmt_link = (pair_mode == MODE_HSR_PRP && !frame.ptp) ? FMT_RCT_ADD : FMT_ASIS;
             if (pair_mode == MODE_PRP && frame.ptp) begin

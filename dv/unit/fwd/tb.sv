@@ -801,7 +801,8 @@ module tb;
     end_test(start);
   endtask
 
-  // Host frames go to the chosen pair only, tagged with the node's numbers, and come back as own.
+  // Host frames for either pair go into both rings with one number of the node, and come back
+  // as own. A port of the other ring that is not a QuadBox port gets none.
   task automatic test_host_pair();
     int     start;
     frame_d f;
@@ -816,16 +817,31 @@ module tb;
       f.src = NODE;
       f.host_dest = 4'(pair);
       send(f, 1'b0);
-      check(sent_to(f.handle) == (pair == 0 ? 7'b0000011 : 7'b0001100), $sformatf(
-            "host frame to pair %0d sent to %b", pair, sent_to(f.handle)));
-      for (int side = 0; side < 2; side++) begin
-        entry = entry_of(f.handle, 2 * pair + side);
+      check(sent_to(f.handle) == 7'b0001111, $sformatf("host frame to pair %0d sent to %b", pair,
+                                                        sent_to(f.handle)));
+      check(copies_of(f.handle) == 4 && done_count(f.handle) == 1, "host frame copies");
+      for (int port = 0; port < 4; port++) begin
+        entry = entry_of(f.handle, port);
         check(entry.action.fmt == FMT_TAG_ADD && entry.action.seq == 16'(pair) &&
-              entry.action.path == 4'(side) && entry.qclass == QC_LOCAL, $sformatf(
-              "host copy to port %0d: fmt %s seq %0d path %0d", 2 * pair + side,
-              entry.action.fmt.name(), entry.action.seq, entry.action.path));
+              entry.action.path == {cfg.set[port][0].net_id, port[0]} && entry.qclass == QC_LOCAL,
+              $sformatf("host copy to port %0d: fmt %s seq %0d path %0d", port,
+                        entry.action.fmt.name(), entry.action.seq, entry.action.path));
       end
     end
+
+    // Port 3 taken out of the QuadBox
+    set_port(3, 1'b1, MODE_HSR, 1'b1);
+    f = '{default: '0};
+    f.port = HOST_PORT;
+    f.handle = handle_t'(54);
+    f.dst = GROUP;
+    f.src = NODE;
+    f.host_dest = 4'd0;
+    send(f, 1'b0);
+    check(sent_to(f.handle) == 7'b0000111, $sformatf(
+          "host frame with port 3 out of the QuadBox sent to %b", sent_to(f.handle)));
+    check(entry_of(f.handle, 2).action.seq == 16'd2, "third host frame did not take number 2");
+    set_port(3, 1'b1, MODE_QUADBOX, 1'b1);
 
     // The pair 1 frame comes back round ring 2, and round ring 1 through another QuadBox
     f = ring_frame(2, 52, GROUP, 16'd1);
