@@ -109,8 +109,8 @@ A request finds a live entry when one has its key, domain and epoch and an age o
      - ``grant``
      - ``defer``
    * - HDR
-     - ``cand`` ports that are clear become provisional
-     - those ports
+     - ``cand`` ports that are clear become provisional, then ``arrival`` becomes provisional if ``arrival_set`` and it is clear
+     - those ports, ``arrival`` included
      - ``cand`` ports that are provisional or sent-errored
    * - END
      - ``confirm`` ports that are provisional become firm, then ``arrival`` becomes firm if ``arrival_set``, then ``cand`` ports that are clear or sent-errored become firm
@@ -183,6 +183,7 @@ Decisions
 
 Where the specification is silent we chose:
 
+- A header request marks its arrival port only when the port is clear, and reports the mark in ``grant``. Forwarding keeps it with the other header grants, so the copy's own END confirms it and its UNDO turns it sent-errored. Only QuadBox frames ask for the mark, because only there can a copy come back round another path while the first copy is still being received.
 - An UNDO leaves a firm port firm. The other copy's good end may have set that port as its arrival port in the meantime, and that copy then needs nothing more.
 - An END grants a candidate only if it is clear or sent-errored at that time. A candidate that another copy still holds provisional is returned in ``defer``, and forwarding asks again with an END of those ports alone (no ``confirm``, no arrival) after a later end-time request has passed the table. Copies of one frame have the same length, so this only happens when both copies start within a few nanoseconds and the later one ends first. The table keeps no record of the waiting copy, so an eviction or the forget time in between cannot leave it waiting.
 - Copies of one frame on both sides of a commit that changes the epoch are treated as two frames, and each can be delivered and forwarded once. Entries of an earlier epoch never discard a frame, and the requirement only covers ports untouched by the change.
@@ -254,6 +255,8 @@ The unit testbench in ``dv/unit/dupdisc`` drives random and directed requests an
      - copies on both ring ports of four frames whose keys share every set, one host delivery each
    * - ``undo_against_good``
      - corrupt and good copies of one frame in every order above
+   * - ``header_mark``
+     - a header request's arrival mark granted on a new key, a later copy held for the marked port and refused after a good end or granted after an UNDO, and no mark on a port that is not clear
    * - ``deferred_end``
      - two copies on ports 0 and 1 of a four-port domain, the good end of the second deferred while the first holds ports 2 and 3, its retry granted after the first copy's UNDO, refused after its good END, deferred again before either
    * - ``overflow``
@@ -283,7 +286,7 @@ Results:
    * - Measure
      - Result
    * - tests passed in each simulator
-     - 19 of 19
+     - 20 of 20
    * - issue rate, 400 independent requests back to back
      - 846 cycles, the walk taking one slot in 17
    * - worst response time at line rate, from the request being offered

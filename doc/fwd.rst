@@ -125,11 +125,13 @@ A tagged frame that was not cut through (cut-through off in its set, or the othe
      - nothing
      - nothing, counts ``own_rx``
    * - tagged
-     - ``DUP_HDR`` to the other ring port and the ports of the other ring (``cross``) when the set allows cut-through and one of them is a destination
-     - ``DUP_END`` as in HSR node mode, with the ports of the other ring added to the deferred candidates when the frame was not cut through
+     - ``DUP_HDR`` that marks the ingress port (``arrival_set``), with the other ring port and the ports of the other ring (``cross``) as candidates when the set allows cut-through and one of them is a destination
+     - ``DUP_END`` as in HSR node mode, with the ports of the other ring added to the deferred candidates when the frame was not cut through, and the arrival port set for Sync and Announce too
    * - untagged
      - nothing
      - host only, no table request
+
+Every tagged QuadBox frame with ring destinations (``ring_fwd``) makes a header request, also without cut-through or credit, so that its ingress port is marked provisional from the header (``use_hdr``). ``hdr_cut`` records whether the request also cut the frame through, and only then are the ring candidates left out of the end. The table reports the mark as a grant of the ingress port. The sequencer writes it back with the header grants but never queues it, because the ingress port is never reserved. The end's ``confirm`` and the UNDO's therefore carry the ingress port as well. A two-step Sync makes no header request and marks its ingress port at the end of its release.
 
 A port of the other ring is in ``cross`` while its active set is enabled and in QuadBox mode, and only for a frame whose own set is in QuadBox mode. ``ring_fwd`` gates it like the other ring port, so a unicast for the node address and PTP messages other than Sync and Announce stay in their ring. Copies into the other ring are ``FMT_ASIS`` like those into the same ring, so the tag leaves as it came in. Both ports of the other ring count towards ``unique_rx`` and ``dup_rx``, together with the host. The domain of a QuadBox frame is 0 and its epoch is that of its set, which the register block keeps equal to the epoch of domain 0.
 
@@ -211,7 +213,7 @@ Table requests
      - ``cand``
      - ``confirm``
    * - ``DUP_HDR``
-     - cut-through ring frame, when a candidate has credit
+     - cut-through ring frame, when a candidate has credit, and every tagged QuadBox frame with ring destinations (arrival set)
      - source, HSR sequence number, PTP flag, HSR path (PTP only)
      - credited cut-through ports (the other ring port, and in a QuadBox the ports of the other ring)
      - none
@@ -351,7 +353,6 @@ Decisions where the specification is silent
 Known issues
 ------------
 
-- The ingress port becomes firm only at a good end. In a QuadBox whose other ring is shorter than a frame, a copy that comes back round it while the first copy is still being received is cut through to the first copy's port.
 - The latency figures have not been measured again with the proxy lookup.
 
 Verification
@@ -396,13 +397,15 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
    * - ``store_forward``
      - without cut-through every copy is stored and decided at the end, and copies coming back on ring 1 are discarded and count ``dup_rx``
    * - ``corrupt_first``
-     - review case R3: a corrupt first copy from port 0 cut through to ports 2 and 3, and the good copy from port 1 sent to both at its good end as stored copies
+     - review case R3: a corrupt first copy from port 0 cut through to ports 2 and 3, and the good copy from port 1 held for ports 0, 2 and 3 at its header and sent to all three at its good end as stored copies
    * - ``copies_meet``
-     - copies from both ring 1 ports that overlap (the later one is cut through to port 0 only) and that do not
+     - copies from both ring 1 ports that overlap (the later one is held for port 0, which the first copy marked, and gets nothing) and that do not
    * - ``return``
-     - a frame coming back round ring 2 on both ports, after and before its first copy ended
+     - a frame coming back round ring 2 on both ports, after and before its first copy ended, never cut through to port 0, and a return that ends first waiting for the first copy's ports and sent to them only when the first copy ends errored
+   * - ``return_sync``
+     - a Sync and an Announce from port 0 or 1 coming back round ring 2 on both ports, before and after the first copy ended, are never sent into ring 1
    * - ``wait``
-     - the later copy ends first and parks for ports 2 and 3, then is sent after an errored first copy or dropped after a good one, with its count taken at the last retry
+     - the later copy ends first and parks for ports 0, 2 and 3, then is sent after an errored first copy or dropped after a good one, with its count taken at the last retry
    * - ``held_sync``
      - a two-step Sync from port 3 handed over, released and sent converted to ports 0, 1 and 2
    * - ``host_pair``

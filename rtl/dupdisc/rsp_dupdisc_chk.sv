@@ -178,7 +178,8 @@ module rsp_dupdisc_chk
     end
     fresh_defer = '0;
     unique case (wb_kind)
-      DUP_HDR, DUP_REG: fresh_grant = wb_cand;
+      DUP_HDR: fresh_grant = wb_cand | arrival_mask;
+      DUP_REG: fresh_grant = wb_cand;
       DUP_END: fresh_grant = wb_cand & ~arrival_mask;
       default: fresh_grant = '0;
     endcase

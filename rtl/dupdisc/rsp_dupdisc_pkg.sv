@@ -49,6 +49,10 @@ package rsp_dupdisc_pkg;
             end
           end
         end
+        if (arrival_set && 32'(arrival) < NUM_PORTS && old[arrival] == PST_CLEAR) begin
+          result.state[arrival] = PST_PROV;
+          result.grant[arrival] = 1'b1;
+        end
       end
 
       DUP_END: begin

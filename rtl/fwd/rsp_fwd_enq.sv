@@ -124,7 +124,9 @@ module rsp_fwd_enq
 
   assign wb_valid = load && head_ctx.hdr;
   assign wb_port = head_ctx.ingress;
-  assign wb_grant = grant_now;
+  // The ingress mark of a header request comes back as a grant of the ingress port. It is kept
+  // with the header grants, so that the end confirms or undoes it, and is never queued.
+  assign wb_grant = grant_now | (head_ctx.req ? head_grant & (port_mask_t'(1) << head_ctx.ingress) : '0);
   assign wb_defer = head_defer;
 
   // PARKING

@@ -106,11 +106,12 @@ module rsp_fwd_issue
     unique case (a_job.kind)
       DUP_END:  need_req = a_job.req;
       DUP_UNDO: need_req = a_job.req && confirm != '0;
+      DUP_HDR:  need_req = a_job.req && (reserve != '0 || a_job.arrival_set);
       default:  need_req = a_job.req && reserve != '0;
     endcase
   end
 
-  assign produce = a_job.last || reserve != '0;
+  assign produce = a_job.last || reserve != '0 || need_req;
 
   // Hold a reservation while a return goes out, since the queue takes one
   // reservation or return per cycle.
@@ -132,7 +133,7 @@ module rsp_fwd_issue
     next_req.epoch = a_job.epoch;
     next_req.cand = (a_job.kind == DUP_UNDO) ? '0 : reserve;
     next_req.confirm = confirm;
-    next_req.arrival_set = a_job.kind == DUP_END && a_job.arrival_set;
+    next_req.arrival_set = (a_job.kind == DUP_END || a_job.kind == DUP_HDR) && a_job.arrival_set;
     next_req.arrival = port;
     next_req.tag = '0;
     if (a_job.node_seq) begin

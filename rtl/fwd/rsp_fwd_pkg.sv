@@ -28,6 +28,7 @@ package rsp_fwd_pkg;
     logic              ring_fwd;     // the other ring port is a candidate
     logic              link_fwd;     // the pair's interlink is a candidate
     logic              use_hdr;      // a header-time job was issued
+    logic              hdr_cut;      // that job cut the frame through
     logic              ptp;
     logic              ptp_event;    // one-step Sync, rewritten on ring egress
     logic              hold_sync;    // two-step Sync, handed to the step converter at its end

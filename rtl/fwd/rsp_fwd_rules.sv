@@ -162,6 +162,7 @@ module rsp_fwd_rules
     frame_next.link_fwd = redbox_in && !sole && (!rec.hdr.ptp || ptp_ring)
         && !(cfg_in.mode == MODE_HSR_PRP && link_net);
     frame_next.use_hdr = 1'b0;
+    frame_next.hdr_cut = 1'b0;
     frame_next.ptp = rec.hdr.ptp;
     frame_next.ptp_event = rec.hdr.ptp && rec.hdr.ptp_msg == PTP_SYNC && !rec.hdr.ptp_two_step;
     frame_next.gen = rec.hdr.gen && port == port_t'(HOST_PORT);
@@ -177,7 +178,7 @@ module rsp_fwd_rules
     frame_next.hold_sync = rec.hdr.ptp && rec.hdr.ptp_msg == PTP_SYNC && rec.hdr.ptp_two_step
         && port < port_t'(NUM_GMII);
     frame_next.vlan = rec.hdr.vlan;
-    frame_next.arrival_set = !ptp_ring;
+    frame_next.arrival_set = !ptp_ring || quad_in;
     frame_next.key.src = rec.hdr.src;
     frame_next.key.seq = rec.hdr.hsr_seq;
     frame_next.key.ptp = rec.hdr.ptp;
@@ -212,8 +213,13 @@ module rsp_fwd_rules
       frame_next.kind = FR_BAD_DEST;
     end
 
-    frame_next.use_hdr = admitted && frame_next.kind == FR_RING_TAG && rec.hdr.complete
+    // A QuadBox frame marks its ingress port at the header, so that a copy coming back round
+    // the other ring before this one ends is held for that port instead of cut through to it.
+    frame_next.hdr_cut = admitted && frame_next.kind == FR_RING_TAG && rec.hdr.complete
         && cfg_in.cut_through && frame_next.ring_fwd && hdr_cand != '0 && !frame_next.hold_sync;
+    frame_next.use_hdr = frame_next.hdr_cut || (admitted && quad_in
+        && frame_next.kind == FR_RING_TAG && rec.hdr.complete && frame_next.ring_fwd
+        && !frame_next.hold_sync);
   end
 
   assign hdr_cand = (other_up ? other_bit : '0) | cross_cand;
@@ -274,13 +280,13 @@ module rsp_fwd_rules
     job_valid = admitted && (rec.last || frame_next.use_hdr) && !hold_valid;
 
     if (!rec.last) begin
-      // Cut-through copy to the other ring port
+      // Cut-through copy to the other ring port, and the ingress mark of a QuadBox
       job.kind = DUP_HDR;
       job.req = 1'b1;
       job.key = frame_next.key;
       job.domain = frame_next.domain;
-      job.arrival_set = 1'b0;
-      job.cand = hdr_cand;
+      job.arrival_set = quad_in;
+      job.cand = frame_next.hdr_cut ? hdr_cand : '0;
       job.prio = frame_next.prio;
       job.cut_through = 1'b1;
       job.ptp_event = frame_next.ptp_event;
@@ -303,9 +309,9 @@ module rsp_fwd_rules
             job.req  = frame.use_hdr;
           end else begin
             job.req = !frame.link_local;
-            job.cand[other] = !frame.use_hdr && frame.ring_fwd && other_up;
+            job.cand[other] = !frame.hdr_cut && frame.ring_fwd && other_up;
             job.cand[HOST_PORT] = frame.for_host && host_up;
-            if (!frame.use_hdr && frame.ring_fwd) begin
+            if (!frame.hdr_cut && frame.ring_fwd) begin
               job.cand = job.cand | cross_cand;
             end
             job.fmt_host = FMT_TAG_DEL;

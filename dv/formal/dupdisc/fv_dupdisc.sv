@@ -160,7 +160,8 @@ module fv_dupdisc
       arrival_mask[head.arrival] = 1'b1;
     end
     unique case (head.kind)
-      DUP_HDR, DUP_REG: fresh_grant = head.cand;
+      DUP_HDR: fresh_grant = head.cand | arrival_mask;
+      DUP_REG: fresh_grant = head.cand;
       DUP_END: fresh_grant = head.cand & ~arrival_mask;
       default: fresh_grant = '0;
     endcase

@@ -199,10 +199,12 @@ module fv_fwd
   // TABLE ENVIRONMENT
   // The duplicate table answers every request once, in order and with its tag, and holds at
   // most four requests. It grants and defers only candidates, never one port both ways, and
-  // defers only at header time.
+  // defers only at header time. A header request that names its arrival port may also be
+  // granted that port, which is how the table reports the ingress mark.
   typedef struct packed {
     logic [DUP_TAG_W-1:0] tag;
     port_mask_t           cand;
+    port_mask_t           mark;
     logic                 header;
   } asked_t;
 
@@ -226,6 +228,8 @@ module fv_fwd
         tags[32'(tag_count)-(rsp_valid?1 : 0)] <= '{
             tag: dup_if.req.tag,
             cand: dup_if.req.cand,
+            mark: (dup_if.req.kind == DUP_HDR && dup_if.req.arrival_set)
+                ? port_mask_t'(1) << dup_if.req.arrival : '0,
             header: dup_if.req.kind == DUP_HDR
         };
       end
@@ -236,7 +240,8 @@ module fv_fwd
   always_comb begin
     if (rsp_valid) begin
       assume (rst_n && tag_count != 0 && rsp.tag == tags[0].tag);
-      assume ((rsp.grant & ~tags[0].cand) == '0 && (rsp.defer & ~tags[0].cand) == '0);
+      assume ((rsp.grant & ~(tags[0].cand | tags[0].mark)) == '0);
+      assume ((rsp.defer & ~tags[0].cand) == '0);
       assume ((rsp.grant & rsp.defer) == '0 && (tags[0].header || rsp.defer == '0));
     end
     if (32'(tag_count) >= TABLE_DEPTH) begin

@@ -149,6 +149,11 @@ package dupdisc_ref_pkg;
               defer[p] = 1;
             end
           end
+          if (req.arrival_set && int'(req.arrival) < NUM_PORTS
+              && entry.state[req.arrival] == PST_CLEAR) begin
+            entry.state[req.arrival] = PST_PROV;
+            grant[req.arrival] = 1;
+          end
         end
         DUP_END: begin
           for (int p = 0; p < NUM_PORTS; p++) begin

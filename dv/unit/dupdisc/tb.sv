@@ -373,6 +373,7 @@ module tb;
     test_copies_one_set();
     test_undo_against_good();
     test_deferred_end();
+    test_header_mark();
     test_overflow();
     test_ageing();
     test_age_wrap();

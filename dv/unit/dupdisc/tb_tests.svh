@@ -849,3 +849,46 @@ task automatic test_deferred_end();
   check(r.rsp.grant == other_ring && r.rsp.defer == 0, "retry after the undo refused");
   end_test();
 endtask
+
+// A header request that names its arrival port marks that port provisional when it is clear.
+// The mark is reported in the grant, confirmed by the good end and undone by an errored end.
+task automatic test_header_mark();
+  rx_item_t r;
+  port_mask_t other_ring = bit_of(2) | bit_of(3);
+  dup_key_t k1 = make_key(48'h1100_0000_0001, 16'd70);
+  dup_key_t k2 = make_key(48'h1100_0000_0002, 16'd71);
+  dup_key_t k3 = make_key(48'h1100_0000_0003, 16'd72);
+  start_test("header_mark");
+  reset_dut();
+  forget_time = 16'd5000;
+
+  // First copy on port 0 marks it, a return on port 3 is deferred for it
+  run(make_req(DUP_HDR, k1, bit_of(1) | other_ring, '0, 0), r);
+  check(!r.rsp.hit && r.rsp.grant == (bit_of(0) | bit_of(1) | other_ring) && r.rsp.defer == 0,
+        "first copy's mark not granted");
+  run(make_req(DUP_HDR, k1, bit_of(0) | bit_of(1) | bit_of(2), '0, 3), r);
+  check(r.rsp.grant == 0 && r.rsp.defer == (bit_of(0) | bit_of(1) | bit_of(2)),
+        "return not deferred for the marked port");
+  run(make_req(DUP_END, k1, bit_of(HOST_PORT), bit_of(0) | bit_of(1) | other_ring, 0), r);
+  check(r.rsp.grant == bit_of(HOST_PORT), "first copy's good end");
+  run(make_req(DUP_END, k1, bit_of(0) | bit_of(1) | bit_of(2), '0, 3), r);
+  check(r.rsp.grant == 0 && r.rsp.defer == 0, "return granted a port after a good first copy");
+
+  // The first copy ends errored: its mark becomes sent-errored and the good copy is granted
+  run(make_req(DUP_HDR, k2, '0, '0, 0), r);
+  check(r.rsp.grant == bit_of(0), "mark without candidates not granted");
+  run(make_req(DUP_HDR, k2, bit_of(0), '0, 1), r);
+  check(r.rsp.grant == bit_of(1) && r.rsp.defer == bit_of(0), "second copy not held for port 0");
+  run(make_req(DUP_UNDO, k2, '0, bit_of(0)), r);
+  run(make_req(DUP_END, k2, bit_of(0) | bit_of(HOST_PORT), bit_of(1), 1), r);
+  check(r.rsp.grant == (bit_of(0) | bit_of(HOST_PORT)), "good copy refused after the errored one");
+
+  // A port that is not clear is left as it is
+  run(make_req(DUP_HDR, k3, bit_of(1), '0, 0), r);
+  run(make_req(DUP_HDR, k3, '0, '0, 1), r);
+  check(r.rsp.grant == 0 && r.rsp.defer == 0, "mark of a provisional port granted");
+  run(make_req(DUP_END, k3, bit_of(HOST_PORT), bit_of(0) | bit_of(1), 0), r);
+  run(make_req(DUP_HDR, k3, bit_of(1), '0, 2), r);
+  check(r.rsp.grant == bit_of(2) && r.rsp.defer == 0, "port 1 not firm after the first good end");
+  end_test();
+endtask

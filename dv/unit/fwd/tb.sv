@@ -613,8 +613,9 @@ module tb;
     end_test(start);
   endtask
 
-  // R3: a corrupt first copy from port 0 was cut through to ports 2 and 3. The good copy from
-  // port 1 is held for them at its header and sent to both at its good end.
+  // R3: a corrupt first copy from port 0 was cut through to ports 2 and 3 and marked port 0.
+  // The good copy from port 1 is held for all three at its header and sent to them at its good
+  // end.
   task automatic test_corrupt_first();
     int     start;
     frame_d a;
@@ -630,8 +631,8 @@ module tb;
                                                      sent_to(a.handle)));
     put_header(b);
     settle();
-    check(sent_to(b.handle) == bit_of(0), $sformatf("good copy cut through to %b, expected 0",
-                                                     sent_to(b.handle)));
+    check(sent_to(b.handle) == '0, $sformatf("good copy cut through to %b, expected nowhere",
+                                              sent_to(b.handle)));
     put_end(a, 1'b1);
     settle();
     put_end(b, 1'b0);
@@ -639,7 +640,8 @@ module tb;
     check(sent_to(a.handle) == 7'b0001110, "corrupt copy got more copies at its end");
     check(sent_to(b.handle) == 7'b1001101, $sformatf("good copy sent to %b, expected 2, 3, 0 and host",
                                                       sent_to(b.handle)));
-    for (int p = 2; p < 4; p++) begin
+    for (int p = 0; p < 4; p++) begin
+      if (p == 1) continue;
       entry = entry_of(b.handle, p);
       check(entry.action.fmt == FMT_ASIS && !entry.action.cut_through &&
             entry.action.len == flen_t'(FRAME_LEN) && entry.qclass == QC_RING,
@@ -651,8 +653,8 @@ module tb;
     end_test(start);
   endtask
 
-  // Two good copies from both ring 1 ports meet. The later one was already cut through to port
-  // 0 at its header, as the rules allow, and gets nothing else.
+  // Two good copies from both ring 1 ports meet. The later one finds port 0 marked by the first
+  // copy's header, is held for it, and gets nothing once the first copy ends good.
   task automatic test_copies_meet();
     int     start;
     frame_d a;
@@ -670,7 +672,7 @@ module tb;
     put_end(b, 1'b0);
     settle();
     check(sent_to(a.handle) == 7'b0001110, $sformatf("first copy sent to %b", sent_to(a.handle)));
-    check(sent_to(b.handle) == bit_of(0), $sformatf("second copy sent to %b", sent_to(b.handle)));
+    check(sent_to(b.handle) == '0, $sformatf("second copy sent to %b", sent_to(b.handle)));
     check(unique_count[0] == 1 && dup_count[0] == 0, "counters of port 0");
     check(unique_count[1] == 0 && dup_count[1] == 1, "counters of port 1");
 
@@ -686,13 +688,15 @@ module tb;
     end_test(start);
   endtask
 
-  // A frame from ring 1 comes back round ring 2 on both ports and is discarded. When it comes
-  // back before its first copy ended, one copy goes back to port 0, as the rules say.
+  // A frame from ring 1 comes back round ring 2 on both ports and is discarded, also when it
+  // comes back before its first copy ended. A return that ends first waits for the ports the
+  // first copy holds, port 0 included, and is sent there only when the first copy ends errored.
   task automatic test_return();
     int     start;
     frame_d a;
     frame_d b;
     frame_d c;
+    enq_t   entry;
     start_test("return", start);
 
     a = ring_frame(0, 20, GROUP, 16'h50);
@@ -722,19 +726,91 @@ module tb;
     put_end(c, 1'b0);
     settle();
     check(sent_to(a.handle) == 7'b0001110, $sformatf("first copy sent to %b", sent_to(a.handle)));
-    check(sent_to(b.handle) == bit_of(0), $sformatf("early return on port 3 sent to %b",
-                                                     sent_to(b.handle)));
+    check(sent_to(b.handle) == '0, $sformatf("early return on port 3 sent to %b",
+                                              sent_to(b.handle)));
     check(sent_to(c.handle) == '0, $sformatf("early return on port 2 sent to %b",
                                               sent_to(c.handle)));
-    // The copy back to port 0 is a copy into the other ring, so port 3 counts UNIQUE.
-    check(unique_count[3] == 1 && dup_count[3] == 1 && dup_count[2] == 2, $sformatf(
+    check(unique_count[3] == 0 && dup_count[3] == 2 && dup_count[2] == 2, $sformatf(
           "port 3 UNIQUE %0d DUPLICATE %0d, port 2 DUPLICATE %0d", unique_count[3], dup_count[3],
           dup_count[2]));
+
+    // The return ends before the first copy, which then ends errored or good
+    for (int round = 0; round < 2; round++) begin
+      a = ring_frame(0, 26 + 2 * round, PEER, 16'h52 + 16'(round));
+      b = ring_frame(3, 27 + 2 * round, PEER, 16'h52 + 16'(round));
+      put_header(a);
+      settle();
+      put_header(b);
+      settle();
+      check(sent_to(b.handle) == '0, $sformatf("round %0d: return cut through to %b", round,
+                                                sent_to(b.handle)));
+      put_end(b, 1'b0);
+      settle();
+      check(done_count(b.handle) == 0, "return closed while the first copy holds port 0");
+      put_end(a, round == 0);
+      settle();
+      check(done_count(b.handle) == 1, "return not closed");
+      check(sent_to(b.handle) == (round == 0 ? 7'b0000111 : '0), $sformatf(
+            "round %0d: return sent to %b after the first copy ended %s", round,
+            sent_to(b.handle), round == 0 ? "errored" : "good"));
+      if (round == 0) begin
+        entry = entry_of(b.handle, 0);
+        check(!entry.action.cut_through && entry.action.len == flen_t'(FRAME_LEN),
+              "copy to port 0 not stored");
+      end
+    end
     end_test(start);
   endtask
 
-  // The later copy ends first and waits for ports 2 and 3. The first copy then ends errored and
-  // the waiting copy is sent there, or ends good and the waiting copy is dropped.
+  // A Sync or Announce from ring 1 that comes back round ring 2, before or after its first copy
+  // ended, is never sent back into ring 1.
+  task automatic test_return_sync();
+    int     start;
+    frame_d a;
+    frame_d b;
+    frame_d c;
+    start_test("return_sync", start);
+
+    for (int round = 0; round < 4; round++) begin
+      a = ring_frame(round[0], 60 + 3 * round, PTP_GROUP, 16'h58 + 16'(round));
+      a.ptp = 1'b1;
+      a.ptp_msg = round < 2 ? PTP_SYNC : PTP_ANNOUNCE;
+      b = a;
+      b.port = 2;
+      b.handle = handle_t'(61 + 3 * round);
+      c = a;
+      c.port = 3;
+      c.handle = handle_t'(62 + 3 * round);
+      put_header(a);
+      settle();
+      if (round[1]) begin
+        put_end(a, 1'b0);
+        settle();
+      end
+      put_header(b);
+      settle();
+      put_header(c);
+      settle();
+      put_end(b, 1'b0);
+      settle();
+      put_end(c, 1'b0);
+      settle();
+      if (!round[1]) begin
+        put_end(a, 1'b0);
+        settle();
+      end
+      check(sent_to(a.handle) == (bit_of(round[0] ^ 1) | 7'b0001100), $sformatf(
+            "round %0d: first copy sent to %b", round, sent_to(a.handle)));
+      check(sent_to(b.handle) == '0 && sent_to(c.handle) == '0, $sformatf(
+            "round %0d: returns sent to %b and %b", round, sent_to(b.handle), sent_to(c.handle)));
+      check(done_count(a.handle) == 1 && done_count(b.handle) == 1 && done_count(c.handle) == 1,
+            "copies not closed once");
+    end
+    end_test(start);
+  endtask
+
+  // The later copy ends first and waits for ports 0, 2 and 3. The first copy then ends errored
+  // and the waiting copy is sent there, or ends good and the waiting copy is dropped.
   task automatic test_wait();
     int     start;
     frame_d a;
@@ -750,8 +826,7 @@ module tb;
       settle();
       put_end(b, 1'b0);
       settle();
-      check(sent_to(b.handle) == bit_of(0), $sformatf("waiting copy sent to %b",
-                                                       sent_to(b.handle)));
+      check(sent_to(b.handle) == '0, $sformatf("waiting copy sent to %b", sent_to(b.handle)));
       check(done_count(b.handle) == 0 && inflight[1][0], "waiting copy closed before the wait ended");
       check(unique_count[1] == round && dup_count[1] == 0, "waiting copy counted before the wait ended");
       put_end(a, round == 0);
@@ -762,8 +837,8 @@ module tb;
               "copy after an errored first copy sent to %b", sent_to(b.handle)));
         check(unique_count[1] == 1 && dup_count[1] == 0 && err_count[0] == 1, "counters of round 0");
       end else begin
-        check(sent_to(b.handle) == bit_of(0), $sformatf(
-              "copy after a good first copy sent to %b", sent_to(b.handle)));
+        check(sent_to(b.handle) == '0, $sformatf("copy after a good first copy sent to %b",
+                                                 sent_to(b.handle)));
         check(unique_count[1] == 1 && dup_count[1] == 1 && unique_count[0] == 1,
               "counters of round 1");
       end
@@ -895,6 +970,7 @@ module tb;
     frame_d     f;
     bit         errored;
     bit         use_hdr;
+    port_mask_t hdr_mark;  // ingress port made provisional at the header
     port_mask_t hdr_grant;
     port_mask_t hdr_defer;
     bit         hdr_counted_grant;
@@ -952,6 +1028,11 @@ module tb;
 
   function automatic void model_header(int c);
     port_mask_t dests;
+    int         port = cm[c].f.port;
+    if (ring_kind(cm[c].f) && st[port] == ST_CLEAR) begin
+      st[port] = ST_PROV;
+      cm[c].hdr_mark = bit_of(port);
+    end
     cm[c].use_hdr = cfg.set[0][0].cut_through && ring_kind(cm[c].f);
     if (!cm[c].use_hdr) return;
     dests = ring_dests(cm[c].f.port);
@@ -983,10 +1064,14 @@ module tb;
 
     if (cm[c].errored) begin
       m_err[port]++;
-      for (int q = 0; q < NUM_PORTS; q++) if (cm[c].hdr_grant[q] && st[q] == ST_PROV) st[q] = ST_ERR;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if ((cm[c].hdr_grant[q] || cm[c].hdr_mark[q]) && st[q] == ST_PROV) st[q] = ST_ERR;
+      end
     end else begin
-      for (int q = 0; q < NUM_PORTS; q++) if (cm[c].hdr_grant[q] && st[q] == ST_PROV) st[q] = ST_FIRM;
-      if (!cm[c].f.ptp) st[port] = ST_FIRM;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if ((cm[c].hdr_grant[q] || cm[c].hdr_mark[q]) && st[q] == ST_PROV) st[q] = ST_FIRM;
+      end
+      st[port] = ST_FIRM;
       cand = cm[c].hdr_defer;
       if (host_kind(cm[c].f)) cand |= bit_of(HOST_PORT);
       if (!cm[c].use_hdr && ring_kind(cm[c].f)) cand |= ring_dests(port);
@@ -1288,6 +1373,7 @@ module tb;
     test_corrupt_first();
     test_copies_meet();
     test_return();
+    test_return_sync();
     test_wait();
     test_held_sync();
     test_host_pair();
