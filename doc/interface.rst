@@ -59,7 +59,7 @@ Clocks and resets
 Every reset is synchronous to its clock and active low. The integrator asserts each reset for at least four cycles of its own clock and releases it synchronously. Any reset may be asserted alone at any time.
 
 Core reset
-  All core state returns to its reset value: registers, counters, the shared buffer's free list, the queues, the duplicate table and the time counters. Frames held in the buffer are lost. ``pready`` and ``s_axis_tready`` are low during reset. A frame being received on a GMII port is cut and never delivered. A frame being transmitted ends at once with the complement of the correct FCS of the bytes already sent, so every receiver sees it as errored.
+  All core state returns to its reset value: registers, counters, the shared buffer's free list, the queues, the duplicate table and the time counters. Frames held in the buffer are lost. ``pready`` and ``s_axis_tready`` are low during reset. A frame being received on a GMII port is cut and never delivered. A frame being transmitted ends at once with the complement of the correct FCS of the bytes already sent, so every receiver sees it as errored. It counts in no counter.
 
 Init phase
   After core reset the core runs an init phase that threads the buffer's free list and the queue pool and clears the duplicate table. It ends at most 4,352 core cycles after ``rst_n`` rises and is seen as ``STATUS.INIT_DONE``. Until it ends ``s_axis_tready`` is low and no GMII port takes a frame. Register accesses are served during the init phase, so ``pready`` answers from the first access after reset.

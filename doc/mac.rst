@@ -160,7 +160,9 @@ A frame is sent as seven 0x55 bytes, the SFD, the data and the FCS, followed by 
 
 The core side also gives ``tx_level``, the number of words the transmit FIFO holds as its write side sees them (zero while it flushes). The buffer reader of the port takes its next frame only when this level is low, so that a ring frame never waits behind a local frame that was chosen long before the wire was free.
 
-``tx_evt`` reports ``frame`` for every frame that reaches its FCS, ``errored`` for those with a complemented FCS, and ``underrun``. The events cross through toggle synchronizers and are delayed one core cycle. ``reset_drop`` is raised on the core side, one cycle after a frame's sof word is taken from ``tx_i`` and dropped while ``tx_in_reset`` is high.
+``tx_evt`` reports ``frame`` for every frame that reaches its FCS, ``errored`` for those with a complemented FCS, and ``underrun``. A frame cut by a core reset reports neither ``frame`` nor ``errored``, because its end would reach counters that the reset has just cleared. The events cross through toggle synchronizers and are delayed one core cycle.
+
+``reset_drop`` counts the frames that a transmit reset keeps from finishing, and is raised on the core side. A frame is pending from the cycle its sof word enters the FIFO until its ``frame`` event. The first cycle of a flush moves every pending frame to a lost count, and a sof word taken from ``tx_i`` and dropped while ``tx_in_reset`` is high adds one more. The lost count gives one ``reset_drop`` per cycle until it is empty. Since ``frame`` events are dropped during the flush, a frame whose FCS ended just before the reset counts as lost instead, and every frame taken from ``tx_i`` since the last core reset counts once in ``frame`` or ``reset_drop``. Both counts are four bits wide. The FIFO holds 16 words and a frame has at least 8, so at most four frames are pending, and the bound checker asserts that neither count overflows, that no ``frame`` event finds nothing pending, and that the lost count is empty within 40 cycles of the flush.
 
 Resets
 ------
@@ -183,7 +185,7 @@ Each side of each FIFO has its own reset. The FIFO flushes both sides when eithe
      - frame in the FIFO lost, never delivered
      - frame on the wire ends with the complemented FCS of the bytes sent
 
-While ``tx_in_reset`` is high (the reset itself, one port cycle and up to three core cycles), ``tx_i.ready`` is high and every word is dropped, so queued frames drain. A frame that was partly written when the transmit side went into reset is dropped up to its eof word. After the reset the flush handshake holds ``tx_i.ready`` low for a few cycles. A frame whose sof word is dropped this way gives one ``reset_drop`` event and nothing else. The rest of a frame that was partly written gives no ``tx_evt``, and dropped frames give no ``tx_ts_o`` event. ``tx_i.ready`` is low during core reset.
+While ``tx_in_reset`` is high (the reset itself, one port cycle and up to three core cycles), ``tx_i.ready`` is high and every word is dropped, so queued frames drain. A frame that was partly written when the transmit side went into reset is dropped up to its eof word. After the reset the flush handshake holds ``tx_i.ready`` low for a few cycles. A frame whose sof word is dropped this way gives one ``reset_drop`` event and nothing else. The frame cut on the wire and the frames in the FIFO give one ``reset_drop`` each. Dropped frames give no ``tx_ts_o`` event. ``tx_i.ready`` is low during core reset.
 
 A reset of a port side flips that side's toggles back to zero, which can make one false event in the core. The core side holds every event for a cycle and drops it when the FIFO shows a flush, because the flush crosses with the same two flops.
 
@@ -213,7 +215,7 @@ Verification
 
 ``rsp_mac_chk`` checks the stream handshakes, one sof before any other word, the timestamp on the sof word, a one-cycle transmit event, one-hot ``rx_evt``, no FIFO write when full, that a sof word waits less than 16 cycles for its timestamp and the 12-byte gap. It covers the timestamp queue filling up.
 
-The directed testbench in ``dv/unit/mac`` drives one MAC and the time base with port clocks at +87 ppm and -93 ppm, then -100 ppm and +100 ppm. It computes the FCS with its own CRC and the true edge times from the simulation time. It sends 120 receive frames of random length and kind with 90 transmit frames at the same time, then an overflow, a runt storm behind a stalled reader, a closed port, an underrun, a receive and a transmit reset in mid-frame, each reset on an idle line with a frame right after it, and a core reset in mid-frame on both paths with a transmit frame offered in the first cycle after it. The time base is checked at the end. It runs in the simulator and in Verilator (``verilator --binary --timing --assert``) and ends with the line ``N passed, N failed``.
+The directed testbench in ``dv/unit/mac`` drives one MAC and the time base with port clocks at +87 ppm and -93 ppm, then -100 ppm and +100 ppm. It computes the FCS with its own CRC and the true edge times from the simulation time. It sends 120 receive frames of random length and kind with 90 transmit frames at the same time, then an overflow, a runt storm behind a stalled reader, a closed port, an underrun, a receive and a transmit reset in mid-frame, a transmit reset with one frame on the wire, one whole in the FIFO and one taken during the reset (three ``reset_drop`` events, no ``frame`` event), each reset on an idle line with a frame right after it, and a core reset in mid-frame on both paths with a transmit frame offered in the first cycle after it. The time base is checked at the end. Before the core reset it checks that every frame taken from ``tx_i`` counted once in ``frame`` or ``reset_drop``. It runs in the simulator and in Verilator (``verilator --binary --timing --assert``) and ends with the line ``N passed, N failed``.
 
 .. list-table::
    :header-rows: 1

@@ -376,14 +376,43 @@ module rsp_mac
 
   assign tx_pulse_ok = tx_wr_flush ? '0 : tx_pulse_held;
 
-  // A frame whose first word is taken during the reset is dropped whole and counted here.
-  logic tx_reset_drop;
+  // TRANSMIT RESET LOSSES
+  // A frame is pending from its first word entering the FIFO until the port reports its end.
+  // The flush of a transmit reset moves every pending frame to the lost count, which also takes
+  // the frames discarded during the reset and pays them out one per cycle. End events are
+  // dropped during the flush, so a frame that finished just before it counts as lost instead.
+  localparam int PendingW = 4;
+
+  logic                tx_handed;
+  logic                tx_finished;
+  logic                tx_discarded;
+  logic                tx_flush_q;
+  logic                tx_flush_start;
+  logic [PendingW-1:0] tx_pending;
+  logic [PendingW-1:0] tx_lost;
+  logic                tx_reset_drop;
+
+  assign tx_handed = tx_wr_valid && tx_wr_ready && tx_wr_data.sof;
+  assign tx_finished = tx_pulse_ok[0];
+  assign tx_discarded = tx_accept && tx_in_entry.sof && tx_in_reset;
+  assign tx_flush_start = tx_wr_flush && !tx_flush_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      tx_flush_q    <= 1'b0;
+      tx_pending    <= '0;
+      tx_lost       <= '0;
       tx_reset_drop <= 1'b0;
     end else begin
-      tx_reset_drop <= tx_accept && tx_in_entry.sof && tx_in_reset;
+      tx_flush_q <= tx_wr_flush;
+      if (tx_flush_start) begin
+        tx_pending <= '0;
+      end else begin
+        tx_pending <= tx_pending + PendingW'(tx_handed) - PendingW'(tx_finished);
+      end
+      tx_lost <= tx_lost + (tx_flush_start ? tx_pending : '0) + PendingW'(tx_discarded)
+          - PendingW'(tx_lost != '0);
+      tx_reset_drop <= tx_lost != '0;
     end
   end
 

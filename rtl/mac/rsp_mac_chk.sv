@@ -2,29 +2,34 @@
 module rsp_mac_chk
   import rsp_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        gmii_rx_clk,
-    input logic        gmii_rx_rst_n,
-    input logic        gmii_tx_clk,
-    input logic        gmii_tx_rst_n,
-    input logic        gmii_tx_en,
-    input logic        rx_valid,
-    input logic        rx_ready,
-    input word_t       rx_word,
-    input logic        rx_ts_valid,
-    input logic        tx_valid,
-    input logic        tx_ready,
-    input word_t       tx_word,
-    input logic        tx_ts_valid,
-    input mac_rx_evt_t rx_evt,
-    input logic        rx_fifo_push,
-    input logic        rx_fifo_full,
-    input logic        tx_fifo_push,
-    input logic        tx_fifo_full,
-    input logic        rx_waiting,     // a sof word waits for its timestamp
-    input logic        ts_queue_push,
-    input logic        ts_queue_room
+    input logic              clk,
+    input logic              rst_n,
+    input logic              gmii_rx_clk,
+    input logic              gmii_rx_rst_n,
+    input logic              gmii_tx_clk,
+    input logic              gmii_tx_rst_n,
+    input logic              gmii_tx_en,
+    input logic              rx_valid,
+    input logic              rx_ready,
+    input word_t             rx_word,
+    input logic              rx_ts_valid,
+    input logic              tx_valid,
+    input logic              tx_ready,
+    input word_t             tx_word,
+    input logic              tx_ts_valid,
+    input mac_rx_evt_t       rx_evt,
+    input logic              rx_fifo_push,
+    input logic              rx_fifo_full,
+    input logic              tx_fifo_push,
+    input logic              tx_fifo_full,
+    input logic              rx_waiting,      // a sof word waits for its timestamp
+    input logic              ts_queue_push,
+    input logic              ts_queue_room,
+    input logic              tx_handed,
+    input logic              tx_finished,
+    input logic              tx_flush_start,
+    input logic        [3:0] tx_pending,
+    input logic        [3:0] tx_lost
 );
 
   // STREAM HANDSHAKES
@@ -97,6 +102,21 @@ module rsp_mac_chk
   a_tx_fifo_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) tx_fifo_push |-> !tx_fifo_full);
 
+  // TRANSMIT LOSS COUNT
+  a_tx_end_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_finished && !tx_flush_start |-> tx_pending != '0);
+
+  a_tx_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_handed |-> tx_pending != '1);
+
+  a_tx_lost_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_flush_start |-> 5'(tx_lost) + 5'(tx_pending) < 5'd15);
+
+  a_tx_lost_paid :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_flush_start |-> ##[0:40] tx_lost == '0);
+
   // TRANSMIT GAP
   logic [3:0] idle_count;
 
@@ -118,27 +138,32 @@ module rsp_mac_chk
 endmodule
 
 bind rsp_mac rsp_mac_chk u_mac_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .gmii_rx_clk  (gmii_rx_clk),
-    .gmii_rx_rst_n(gmii_rx_rst_n),
-    .gmii_tx_clk  (gmii_tx_clk),
-    .gmii_tx_rst_n(gmii_tx_rst_n),
-    .gmii_tx_en   (gmii_tx_en),
-    .rx_valid     (rx_o.valid),
-    .rx_ready     (rx_o.ready),
-    .rx_word      (rx_o.word),
-    .rx_ts_valid  (rx_ts_o.valid),
-    .tx_valid     (tx_i.valid),
-    .tx_ready     (tx_i.ready),
-    .tx_word      (tx_i.word),
-    .tx_ts_valid  (tx_ts_o.valid),
-    .rx_evt       (rx_evt),
-    .rx_fifo_push (u_rx_fifo.push),
-    .rx_fifo_full (u_rx_fifo.full),
-    .tx_fifo_push (u_tx_fifo.push),
-    .tx_fifo_full (u_tx_fifo.full),
-    .rx_waiting   (u_rx_core.fifo_valid && u_rx_core.fifo_data.sof && !u_rx_core.resolved),
-    .ts_queue_push(u_rx_core.ts_valid),
-    .ts_queue_room(u_rx_core.u_ts_queue.in_ready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .gmii_rx_clk   (gmii_rx_clk),
+    .gmii_rx_rst_n (gmii_rx_rst_n),
+    .gmii_tx_clk   (gmii_tx_clk),
+    .gmii_tx_rst_n (gmii_tx_rst_n),
+    .gmii_tx_en    (gmii_tx_en),
+    .rx_valid      (rx_o.valid),
+    .rx_ready      (rx_o.ready),
+    .rx_word       (rx_o.word),
+    .rx_ts_valid   (rx_ts_o.valid),
+    .tx_valid      (tx_i.valid),
+    .tx_ready      (tx_i.ready),
+    .tx_word       (tx_i.word),
+    .tx_ts_valid   (tx_ts_o.valid),
+    .rx_evt        (rx_evt),
+    .rx_fifo_push  (u_rx_fifo.push),
+    .rx_fifo_full  (u_rx_fifo.full),
+    .tx_fifo_push  (u_tx_fifo.push),
+    .tx_fifo_full  (u_tx_fifo.full),
+    .rx_waiting    (u_rx_core.fifo_valid && u_rx_core.fifo_data.sof && !u_rx_core.resolved),
+    .ts_queue_push (u_rx_core.ts_valid),
+    .ts_queue_room (u_rx_core.u_ts_queue.in_ready),
+    .tx_handed     (tx_handed),
+    .tx_finished   (tx_finished),
+    .tx_flush_start(tx_flush_start),
+    .tx_pending    (tx_pending),
+    .tx_lost       (tx_lost)
 );

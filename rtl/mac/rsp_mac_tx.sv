@@ -65,6 +65,7 @@ module rsp_mac_tx
   logic   [       7:0] tx_byte;
   logic   [      31:0] fcs;
 
+  logic                flushed;  // cut by a core reset, whose counters start again
   logic                drop;
   logic                start;
   logic                cut;
@@ -81,7 +82,7 @@ module rsp_mac_tx
 
   assign start_event = start;
   assign underrun_event = cut && !fifo_flush;
-  assign frame_event = state == ST_FCS && count == CountW'(FCS_BYTES - 1);
+  assign frame_event = state == ST_FCS && count == CountW'(FCS_BYTES - 1) && !flushed;
   assign errored_event = frame_event && bad_fcs;
 
   always_ff @(posedge clk) begin
@@ -91,6 +92,7 @@ module rsp_mac_tx
       byte_index <= '0;
       crc        <= CRC_INIT;
       bad_fcs    <= 1'b0;
+      flushed    <= 1'b0;
       gmii_txd   <= '0;
       gmii_tx_en <= 1'b0;
       gmii_tx_er <= 1'b0;
@@ -105,6 +107,7 @@ module rsp_mac_tx
             byte_index <= '0;
             crc        <= CRC_INIT;
             bad_fcs    <= 1'b0;
+            flushed    <= 1'b0;
             gmii_tx_en <= 1'b1;
             gmii_txd   <= PREAMBLE_BYTE;
           end
@@ -116,6 +119,7 @@ module rsp_mac_tx
             state    <= ST_FCS;
             count    <= CountW'(1);
             bad_fcs  <= 1'b1;
+            flushed  <= 1'b1;
             gmii_txd <= crc[7:0];
           end else if (count == CountW'(PREAMBLE_BYTES)) begin
             state    <= ST_DATA;
@@ -133,6 +137,7 @@ module rsp_mac_tx
             state    <= ST_FCS;
             count    <= CountW'(1);
             bad_fcs  <= 1'b1;
+            flushed  <= fifo_flush;
             gmii_txd <= crc[7:0];
           end else begin
             crc      <= crc32_byte(crc, tx_byte);

@@ -352,6 +352,9 @@ module tb;
   int tx_evt_frames = 0;
   int tx_evt_errored = 0;
   int tx_evt_underrun = 0;
+  int tx_evt_reset_drop = 0;
+  int tx_handed = 0;  // frames whose first word the MAC took
+  int tx_handed_whole = 0;  // frames whose last word the MAC took
   typedef enum {
     CUT_NONE,
     CUT_UNDERRUN,
@@ -369,6 +372,9 @@ module tb;
       if (tx_evt.frame) tx_evt_frames++;
       if (tx_evt.errored) tx_evt_errored++;
       if (tx_evt.underrun) tx_evt_underrun++;
+      if (tx_evt.reset_drop) tx_evt_reset_drop++;
+      if (tx_bus.valid && tx_bus.ready && tx_bus.word.sof) tx_handed++;
+      if (tx_bus.valid && tx_bus.ready && tx_bus.word.eof) tx_handed_whole++;
     end else begin
       tx_ts_queue.delete();
     end
@@ -795,6 +801,45 @@ module tb;
     tx_queue(90, 1'b0, -1);
     wait_drained();
 
+    // TRANSMIT RESET WITH WHOLE FRAMES IN THE FIFO: the frame cut on the wire, the one whole in
+    // the FIFO and the one taken during the reset each count once as lost, and every frame handed
+    // to the MAC so far counts once as sent or lost.
+    begin
+      int drops_before;
+      int frames_before;
+      int whole_before;
+      drops_before = tx_evt_reset_drop;
+      frames_before = tx_evt_frames;
+      whole_before = tx_handed_whole;
+      tx_cut = CUT_RESET;
+      fork
+        begin
+          tx_queue(300, 1'b0, -1);
+          tx_queue(64, 1'b0, -1);
+          tx_queue(64, 1'b0, -1);
+        end
+        begin
+          wait (tx_handed_whole == whole_before + 2);
+          check(gmii_tx_en, "first frame still on the wire when the second is in the FIFO");
+          @(posedge gmii_tx_clk);
+          gmii_tx_rst_n <= 1'b0;
+          repeat (300) @(posedge gmii_tx_clk);
+          gmii_tx_rst_n <= 1'b1;
+        end
+      join
+      repeat (100) @(posedge clk);
+      tx_expected.delete();
+      tx_cut = CUT_NONE;
+      check(tx_evt_reset_drop - drops_before == 3 && tx_evt_frames == frames_before, $sformatf(
+            "transmit reset with frames in the FIFO: %0d lost, %0d sent, expected 3 and 0",
+            tx_evt_reset_drop - drops_before, tx_evt_frames - frames_before));
+      check(tx_handed == tx_evt_frames + tx_evt_reset_drop, $sformatf(
+            "%0d frames handed to the MAC, %0d sent and %0d lost", tx_handed, tx_evt_frames,
+            tx_evt_reset_drop));
+      tx_queue(90, 1'b0, -1);
+      wait_drained();
+    end
+
     // TRANSMIT RESET ON AN IDLE LINE: a frame offered once the reset state
     // has crossed (one port cycle and three core cycles) is sent whole
     @(posedge gmii_tx_clk);
@@ -807,6 +852,9 @@ module tb;
     tx_queue(90, 1'b0, -1);
     tx_first_slot = 1'b0;
     wait_drained();
+    check(tx_handed == tx_evt_frames + tx_evt_reset_drop, $sformatf(
+          "before the core reset: %0d frames handed to the MAC, %0d sent and %0d lost", tx_handed,
+          tx_evt_frames, tx_evt_reset_drop));
 
     // CORE RESET IN MID-FRAME ON BOTH PATHS
     tx_cut = CUT_CORE;
