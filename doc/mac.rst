@@ -162,7 +162,7 @@ The core side also gives ``tx_level``, the number of words the transmit FIFO hol
 
 ``tx_evt`` reports ``frame`` for every frame that reaches its FCS, ``errored`` for those with a complemented FCS, and ``underrun``. A frame cut by a core reset reports neither ``frame`` nor ``errored``, because its end would reach counters that the reset has just cleared. The events cross through toggle synchronizers and are delayed one core cycle.
 
-``reset_drop`` counts the frames that a transmit reset keeps from finishing, and is raised on the core side. A frame is pending from the cycle its sof word enters the FIFO until its ``frame`` event. The first cycle of a flush moves every pending frame to a lost count, and a sof word taken from ``tx_i`` and dropped while ``tx_in_reset`` is high adds one more. The lost count gives one ``reset_drop`` per cycle until it is empty. Since ``frame`` events are dropped during the flush, a frame whose FCS ended just before the reset counts as lost instead, and every frame taken from ``tx_i`` since the last core reset counts once in ``frame`` or ``reset_drop``. Both counts are four bits wide. The FIFO holds 16 words and a frame has at least 8, so at most four frames are pending, and the bound checker asserts that neither count overflows, that no ``frame`` event finds nothing pending, and that the lost count is empty within 40 cycles of the flush.
+``reset_drop`` counts the frames that a transmit reset keeps from finishing, and is raised on the core side. A frame is pending from the cycle its sof word enters the FIFO until its ``frame`` event. The first cycle of a flush moves every pending frame to a lost count, and a sof word taken from ``tx_i`` and dropped while ``tx_in_reset`` is high adds one more. The lost count gives one ``reset_drop`` per cycle until it is empty. Since ``frame`` events are dropped during the flush, a frame whose FCS ended just before the reset counts as lost instead, and every frame taken from ``tx_i`` since the last core reset counts once in ``frame`` or ``reset_drop``. Both counts are five bits wide, enough for 16 one-word frames in the FIFO, two in the stage and one on the wire. The bound checker asserts that neither count overflows, that no ``frame`` event finds nothing pending, and that the lost count is empty within 40 cycles of the flush.
 
 Resets
 ------

@@ -381,7 +381,7 @@ module rsp_mac
   // The flush of a transmit reset moves every pending frame to the lost count, which also takes
   // the frames discarded during the reset and pays them out one per cycle. End events are
   // dropped during the flush, so a frame that finished just before it counts as lost instead.
-  localparam int PendingW = 4;
+  localparam int PendingW = 5;  // 16 one-word frames in the FIFO, two staged, one on the wire
 
   logic                tx_handed;
   logic                tx_finished;

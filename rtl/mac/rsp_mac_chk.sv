@@ -28,8 +28,8 @@ module rsp_mac_chk
     input logic              tx_handed,
     input logic              tx_finished,
     input logic              tx_flush_start,
-    input logic        [3:0] tx_pending,
-    input logic        [3:0] tx_lost
+    input logic        [4:0] tx_pending,
+    input logic        [4:0] tx_lost
 );
 
   // STREAM HANDSHAKES
@@ -112,7 +112,7 @@ module rsp_mac_chk
 
   a_tx_lost_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_flush_start |-> 5'(tx_lost) + 5'(tx_pending) < 5'd15);
+      tx_flush_start |-> 6'(tx_lost) + 6'(tx_pending) < 6'd31);
 
   a_tx_lost_paid :
   assert property (@(posedge clk) disable iff (!rst_n) tx_flush_start |-> ##[0:40] tx_lost == '0);
