@@ -31,7 +31,7 @@ The unit is a pipeline that takes one record per cycle. No stage waits for a who
      - applies the table response, returns refused reservations, queues the copies one per cycle, reports the copy count
    * - parked decisions
      - ``rsp_fwd_park.sv``
-     - four slots of end-time decisions that wait for another copy's end, and their retries
+     - one slot per GMII port for an end-time decision that waits for another copy's end, and the retries
    * - top
      - ``rsp_fwd.sv``
      - per-port frame context, frames in flight, event counts
@@ -85,6 +85,8 @@ Records
 A port's end record is taken only after its header record, even when the classifier offers both in one cycle or offers the next header early. Between the two the port keeps a frame context: the frame kind, the duplicate key, its domain, the priority, the host flags and whether a header-time request was made.
 
 The configuration of a frame is ``cfg.set[p][cfg_set]`` of its ingress port, read at both records. It stays stable because the register block keeps a port's previous set until ``inflight`` for it falls. Egress ports are checked against their active set at the time of the decision (enable, network identifier and LAN of an inserted tag or trailer).
+
+A GMII port's end record, and a Sync release of the port, is taken only after the port's previous end-time decision is done (``end_hold``). The decision is done when the sequencer closes it, or when the rules find that the record makes none (a frame that was not admitted, or a Sync handed to the step converter). In ``ends_together`` the last copy of an end-time decision was queued at most 17 cycles after its end record, far less than the 269 cycles of the shortest frame, so the rule only delays a port whose previous decision waits for another copy. Host frames never wait and their ends are not held.
 
 The arbiter serves the lowest-numbered port with a record. Copies of one frame reaching A and B in the same cycle therefore meet the table in a fixed order, A first. Ports see at most a few cycles of backpressure, because the offered load is far below one record per cycle.
 
@@ -299,9 +301,11 @@ The request is held with its reservation fixed until the table takes it, so the 
 
 When a decision reaches the head of the context FIFO with its response, the sequencer enqueues the granted ports (the response's grant within the reserved ports, or all reserved ports without a request) lowest port first, one per cycle. Refused ports are returned with ``unrsv`` in the next cycle. A reservation and a return never share a cycle, so the issue stage waits one cycle when they would. After the last enqueue ``copy_o`` reports the count (``add``), with ``done`` for the end-time decision. A header-time decision that queued nothing reports nothing. A frame that was not admitted gets no decision and no ``copy_o``, and every admitted frame gets exactly one ``done``.
 
-An end-time response can defer candidates that another copy of the frame still holds provisional. The sequencer queues the granted ports and returns the refused ones, but keeps the deferred ports reserved and parks the decision in a free slot instead of closing it, so ``done`` and the fall of ``inflight`` wait. Every later end-time response of a record (END, UNDO or REG) wakes all parked decisions. A woken decision goes back to the issue stage ahead of the next record's job as ``DUP_END`` with only its deferred ports as candidates, no ``confirm`` and no arrival port, and with its reservation already held. Its response is applied like any other: granted ports are queued, ports that are firm by now are returned, and ports still provisional park the decision again. Because responses come in request order, a response that wakes a decision was made after the request it waited for, so the retry sees that request's effect. A decision that finds all four slots taken returns its deferred ports and closes, which loses those copies.
+An end-time response can defer candidates that another copy of the frame still holds provisional. The sequencer queues the granted ports and returns the refused ones, but keeps the deferred ports reserved and parks the decision in a free slot instead of closing it, so ``done`` and the fall of ``inflight`` wait. Every later end-time response of a record (END, UNDO or REG) wakes all parked decisions. A woken decision goes back to the issue stage ahead of the next record's job as ``DUP_END`` with only its deferred ports as candidates, no ``confirm`` and no arrival port, and with its reservation already held. Its response is applied like any other: granted ports are queued, ports that are firm by now are returned, and ports still provisional park the decision again. Because responses come in request order, a response that wakes a decision was made after the request it waited for, so the retry sees that request's effect. A decision parks in the slot of its ingress port, which is always free because the port's next end record waits for it (section Records). No waiting port is ever returned for lack of a slot.
 
-Parking happens only in a QuadBox, where the ports of the other ring are candidates of the copies from both ports of a ring. A decision parks only when its copy's header came after that of the copy holding the port and its end came first. Copies of one frame have the same length, so both started within the clock drift of a frame time plus a few cycles of record order, and both end within a few tens of nanoseconds. A port therefore has at most one parked decision, which is woken by the end of the holding copy before the port can end another frame, and the port of the holding copy has none. At most three decisions of the four ring ports park at once, so four slots are enough for the rules built now.
+Parking happens in a QuadBox, where the ports of the other ring are candidates of the copies from both ports of a ring and the ingress port is marked at the header, and in a RedBox when an interlink frame meets a ring copy of the same key. A decision parks only when a port it wants is provisional for a copy whose header request came before the decision's own end request and whose end is not decided yet. Copies of one frame have the same length, so in normal traffic the holding copy ends within a few tens of nanoseconds and the port's next end is not held at all.
+
+Holding a port's next end cannot deadlock. Suppose ports wait in a ring, each port's next end held behind its parked decision, which waits for the held frame of the next port. A parked decision of port p waits for frame Y of port q only when Y's header request came before p's end request, and Y's end is held behind q's parked decision, whose end request came before Y's header. So q's parked end request came before p's, and around the ring every parked end request would come before itself. Therefore some held frame's port is not waiting, its end is taken, and its response wakes the decisions parked before it.
 
 A parked decision never needs a later frame to go on. The copy that holds its port had its header decided and its end not yet, and that copy's own end-time response (END, or UNDO when it ends errored) is one of the responses that wake. Every parked decision is therefore asked again after the end of the copy it waits for has been decided, whatever else the switch receives. A woken decision waits only for the issue stage, behind at most the job already there and the other woken decisions, each held until the table takes its request and a request context is free. The checker allows 64 cycles from the wake to the retry being taken, and the unit tests measured at most 6.
 
@@ -337,7 +341,7 @@ Events
 Timing
 ------
 
-The figures of this section were measured before the proxy lookup was added, which puts two more cycles between the arbiter and the rule evaluation of every record. Then a decision without a table request reached the enqueue port five cycles after its record was taken, and with the duplicate table of the design the cut-through copy of a ring frame was queued 9 cycles after its header record was taken on an idle switch. In the scratch runs below, whose bursts are heavier than line rate, it took at most 29 cycles. Synthesis of the unit alone at the ASAP7 slow corner gives about 10,300 cells with 2,956 registers and meets the 2.5 ns clock, with about 1 ns to spare for a speed build. The longest path runs from the record FIFO through the rule evaluation into the issue stage. That synthesis run predates the proxy table, the parking slots and the lookup fields of the request contexts (the last two add about 1,730 registers, 73 bits in each of the 16 contexts and four slots of 139 bits). The unit has not been synthesized alone again since, nor after the QuadBox rules, which add the other ring's candidates to the rule evaluation, a 7-bit header-time reservation per port to the issue stage and two bits to each request context.
+The figures of this section were measured before the proxy lookup was added, which puts two more cycles between the arbiter and the rule evaluation of every record. Then a decision without a table request reached the enqueue port five cycles after its record was taken, and with the duplicate table of the design the cut-through copy of a ring frame was queued 9 cycles after its header record was taken on an idle switch. In the scratch runs below, whose bursts are heavier than line rate, it took at most 29 cycles. Synthesis of the unit alone at the ASAP7 slow corner gives about 10,300 cells with 2,956 registers and meets the 2.5 ns clock, with about 1 ns to spare for a speed build. The longest path runs from the record FIFO through the rule evaluation into the issue stage. That synthesis run predates the proxy table, the parking slots and the lookup fields of the request contexts (the last two add about 1,730 registers, 73 bits in each of the 16 contexts and four slots of 139 bits). The parking slots are now six, one per GMII port. The unit has not been synthesized alone again since, nor after the QuadBox rules, which add the other ring's candidates to the rule evaluation, a 7-bit header-time reservation per port to the issue stage and two bits to each request context.
 
 A header-time decision of a QuadBox frame queues up to three cut-through copies, one per cycle, so the last is queued two cycles after the first. ``quadbox_smoke`` measured 504 ns SFD to SFD from port 0 to ports 1 and 2 and 512 ns to port 3 for a 1,486-byte frame on an idle switch, against the 1 µs bound.
 
@@ -380,7 +384,7 @@ The committed tests of forwarding are the top-level tests and the two unit testb
    * - 19 one-line faults put in the RTL by hand
      - 16 caught at once; the arbiter's record order, the ``drop_credit`` count and the trailer LAN survived until the stimulus was widened, and all 19 are caught now
 
-A directed testbench in ``dv/unit/fwd_park`` drives records into the unit and answers its requests from a script, so that waits can be placed at will. It checks a decision parked by a good end and granted after the other copy's UNDO (``undo_wakes``), one woken by an unrelated end, parked again, and closed with its reservation returned after the other copy's good END (``wait_again``), and five decisions waiting at once while the frame whose UNDO frees their ports is open, of which one finds no slot (``slots_full``). The bound checker runs in it, and it passes in the simulator and in Verilator (``--binary --timing --assert``).
+A directed testbench in ``dv/unit/fwd_park`` drives records into the unit and answers its requests from a script, so that waits can be placed at will. It checks a decision parked by a good end and granted after the other copy's UNDO (``undo_wakes``), one woken by an unrelated end, parked again, and closed with its reservation returned after the other copy's good END (``wait_again``), and every slot taken at once and more (``slots_full``). In ``slots_full`` both pairs are HSR-SAN RedBoxes. Ports 1 to 3 and both interlinks park decisions that wait for frame X of port 0, and X's own end parks waiting for the next frame of port 1. The next ends of ports 1 and 4 are offered and held back for 200 cycles, X's end is still taken, and its response wakes the five, whose retries are granted. The held ends are then taken, the end of port 1 wakes X, every waiting port is queued, and the only returns are the port that the next frame of port 1 was refused. All six slots are taken at once. The bound checker runs in it, and it passes in the simulator and in Verilator (``--binary --timing --assert``).
 The RedBox rules were added later and are not in the scratch testbench. They are covered by the top-level test ``redbox_smoke`` on one switch, which plays the ring, the SAN and the PRP LAN from the PHY models and compares every frame that leaves a port with bytes it builds itself from the frame formats of the interface specification. In HSR-SAN mode on pair 0 it sends a SAN unicast, a SAN group frame and a SAN frame for the node on the interlink, a ring unicast to the learned proxy node from both sides, a ring frame from the proxy node and a ring group frame from both sides, and a short host frame. It checks the sequence numbers and paths of the inserted tags, the interlink and host copies, originator removal, ``UNIQUE``, ``DUPLICATE`` and ``OWN``, and the proxy entry and learn counters over APB. A commit back to HSR node mode must then remove the entry, and a frame from the former proxy must cross the ring. In HSR-PRP mode on pair 1 (LAN B, network 3) it checks a trailer's number kept in the tag with path 0x7, the node's number for a frame without a trailer, ``WRONG_LAN``, a ring frame leaving the interlink with a LAN B trailer, a ring frame of network 3 kept off the interlink, and a short host frame padded before its tag and its trailer. Six one-line faults put into a copy of ``rsp_fwd_rules.sv`` (proxy originator, proxy sole destination, the network check, interlink counting, a sequence number taken by a frame for the node, host frames to the interlink) all fail the test.
 
 The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which connects the unit to the duplicate table of the design and drives header and end records on all four ring ports and the host port. The expected destinations of a first copy are computed in the testbench from the table of the interface specification, section Forwarding in QuadBox mode, and the expectations of later copies follow its duplicate-table rules step by step. Every test resets the unit and the table.
@@ -423,4 +427,4 @@ All twelve pass in the simulator with the checkers of forwarding and the table b
 
 At the top level ``quadbox_smoke`` runs one switch with every GMII port in QuadBox mode and compares every frame that leaves a port with bytes it builds from the frame formats of the interface specification. It sends a 1,486-byte group frame from ring 1 (the other ring 1 port and both ring 2 ports get it with its tag unchanged, each within 1 µs SFD to SFD, the host once) and its second copy (nowhere), a unicast from port 1 and the same frame back round ring 2 (discarded), a ring 2 frame for the node, an untagged group frame, an own frame, a host frame for pair 1 (ring 2 only, tagged with the node's first number), frames on both interlinks (dropped), a one-step Sync from port 0 (correctionField of each of the three copies within 5 ns of the SFD-to-SFD time plus ``LINK_DELAY``, every other byte unchanged), a two-step Sync with its Follow_Up on port 1 (converted copies to ports 0, 2 and 3, the Follow_Up nowhere) and one supervision round of both pairs (each pair's own frame on its own ring only). It also checks ``UNIQUE``, ``DUPLICATE``, ``OWN``, ``ERRORED``, ``DROP_CREDIT``, ``SUP_SENT0`` and ``SUP_SENT1``. The forwarding unit of the tree before the QuadBox rules fails it at the ring 2 copies, and the supervision generator before QuadBox supervision fails its supervision round.
 
-The checker asserts that no copy goes to its ingress port, no ring copy is queued for a frame received from the node address, every granted port is queued exactly once and no other, no port gets two copies of a frame, reservations are only made with credit and balance to zero when idle, every enqueued copy is counted before ``done``, ``done`` comes once per admitted frame, responses return in tag order, and requests and enqueues hold while they wait. For parked decisions it asserts that none is left waiting unwoken while every end taken is parked and no frame is between its header and its end (``a_park_not_orphaned``), since then no copy is left whose end could wake it, and that a woken decision is retried within 64 cycles (``a_retry_bound``). Both fire in the unit testbenches of forwarding when a copy of the unit takes no wake from an UNDO, or retries a woken decision only in a cycle with a further wake.
+The checker asserts that no copy goes to its ingress port, no ring copy is queued for a frame received from the node address, every granted port is queued exactly once and no other, no port gets two copies of a frame, reservations are only made with credit and balance to zero when idle, every enqueued copy is counted before ``done``, ``done`` comes once per admitted frame, responses return in tag order, and requests and enqueues hold while they wait. For parked decisions it asserts that none is left waiting unwoken while every end taken is parked and no frame is between its header and its end (``a_park_not_orphaned``), since then no copy is left whose end could wake it, and that a woken decision is retried within 64 cycles (``a_retry_bound``). A frame whose end is held behind an unwoken parked decision counts as unable to wake anything, so ``a_park_not_orphaned`` also fires on a deadlock of the end hold. A decision parks only in the free slot of its own port (``a_park_slot_free``), so no waiting port is lost, and a held end record is taken within 16 cycles after its port's decision is done (``a_held_end_taken``). Both fire in the unit testbenches of forwarding when a copy of the unit takes no wake from an UNDO, or retries a woken decision only in a cycle with a further wake.

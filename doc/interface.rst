@@ -568,7 +568,7 @@ Duplicate table in QuadBox mode
 
   Because the ingress port is marked at the header, a copy that comes back round the other ring while the first copy is still being received is held for the first copy's port and never cut through to it. It is sent there at its own good end only when the first copy ended errored, and is dropped for that port when the first copy ended good. A Sync or Announce that comes back round the other ring finds the ports of the ring it came from marked and is never sent back into that ring. A two-step Sync is decided only at its release, and its ingress port is marked then.
 
-  A decision waits only when its copy started within a few nanoseconds after the copy that holds it and ended first, so no port has two waiting decisions, and the port of the holding copy has none. A waiting decision never loses its ports. Forwarding keeps four waiting decisions, and a further decision that must wait is held back until one of the four is done. This delays the decisions behind it and loses nothing.
+  A decision waits only when its copy started within a few nanoseconds after the copy that holds it and ended first, so no port has two waiting decisions, and the port of the holding copy has none. A waiting decision never loses its ports. Each GMII port has room for one waiting decision, and the next end of a port is decided only after the port's previous decision is done. This delays that port's later frames and loses nothing, and the end of the copy that a decision waits for is never held back behind it.
 
 Counters in QuadBox mode
   A frame received on a QuadBox port counts ``UNIQUE`` when a copy was granted to the host or to a port of the other ring, at its header or at its end. It counts ``DUPLICATE`` when the table was asked, the host or a port of the other ring was a destination with queue credit at the header or the end, and none of them was granted. A decision that waits is counted when its last wait is over. ``OWN`` counts tagged frames whose source is the node address. ``ERRORED`` and ``DROP_CREDIT`` count as on any port, and an errored frame counts neither ``UNIQUE`` nor ``DUPLICATE``.
@@ -845,7 +845,7 @@ Where requests meet
    * - copies of one frame arriving on A and B at once
      - the table serves them in a fixed order (lower port first), and exactly one is delivered to the host
    * - good end of a held copy while the copy that holds its port is still being received
-     - the held copy keeps its queue reservation and waits, and it asks the table again after the next end of any frame has been decided. The end of the copy it waits for is such an end, so it never waits for a frame that has not started. It is sent once the earlier copy has ended errored, and dropped for that port if the earlier copy ended good. At most four such copies wait at once, and a fifth is dropped for its waiting ports
+     - the held copy keeps its queue reservation and waits, and it asks the table again after the next end of any frame has been decided. The end of the copy it waits for is such an end, so it never waits for a frame that has not started. It is sent once the earlier copy has ended errored, and dropped for that port if the earlier copy ended good. A waiting copy never loses its ports. While it waits, its ingress port's next end is held back
    * - host frame and generator frame ready at one frame boundary
      - the generator frame goes first
    * - Pdelay_Resp and Pdelay_Req of peer delay ready at one time

@@ -48,6 +48,7 @@ module rsp_fwd
   logic [$bits(rec_t)-1:0] head_bits;
   logic [             1:0] head_count;
   rec_t                    head;
+  logic [   NUM_PORTS-1:0] end_hold;
 
   rsp_fwd_arb u_arb (
       .clk        (clk),
@@ -58,6 +59,7 @@ module rsp_fwd
       .end_valid  (end_valid),
       .end_rec    (end_rec),
       .end_ready  (end_ready),
+      .end_hold   (end_hold),
       .rel_valid  (hold_o.rel_valid),
       .rel_fin    (hold_o.rel_fin),
       .rel_ctx    (frame_t'(hold_o.rel_ctx[$bits(frame_t)-1:0])),
@@ -296,7 +298,6 @@ module rsp_fwd
   logic                    host_unique;
   logic                    host_dup;
   logic                    seq_busy;
-  logic                    park_free;
   logic                    park_valid;
   ctx_t                    park_ctx;
   logic                    wake;
@@ -343,7 +344,6 @@ module rsp_fwd
       .host_port  (host_port),
       .host_unique(host_unique),
       .host_dup   (host_dup),
-      .park_free  (park_free),
       .park_valid (park_valid),
       .park_ctx   (park_ctx),
       .wake       (wake),
@@ -357,13 +357,44 @@ module rsp_fwd
       .rst_n      (rst_n),
       .park_valid (park_valid),
       .park_ctx   (park_ctx),
-      .park_free  (park_free),
       .wake       (wake),
       .retry_valid(retry_req),
       .retry_ready(job_ready),
       .retry_job  (retry_job),
       .busy       (park_busy)
   );
+
+  // OPEN END-TIME DECISIONS
+  // A GMII port's end record, or a Sync release of the port, is taken only once the port's
+  // previous end-time decision is done. A port then never has two decisions waiting, so it needs
+  // one parking slot. A decision waits only for a copy whose header request came before its own
+  // end request, and the record it holds back comes after that decision's end, so no set of
+  // held ports waits on itself.
+  logic  [NUM_GMII-1:0] end_open;
+  logic                 end_taken;
+  port_t                end_taken_port;
+  logic                 no_decision;
+
+  assign end_taken = arb_valid && arb_ready && arb_rec.last;
+  assign end_taken_port = arb_rec.fin.port;
+  assign no_decision = head_pop && head.last && (!head.fin.admitted || hold_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_open <= '0;
+    end else begin
+      for (int p = 0; p < NUM_GMII; p++) begin
+        if (end_taken && end_taken_port == port_t'(p)) begin
+          end_open[p] <= 1'b1;
+        end else if ((close_valid && close_port == port_t'(p))
+            || (no_decision && head_port == port_t'(p))) begin
+          end_open[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign end_hold = {{(NUM_PORTS - NUM_GMII) {1'b0}}, end_open};
 
   // FRAMES IN FLIGHT
   logic [INFLIGHT_W-1:0] frame_count[NUM_PORTS][2];

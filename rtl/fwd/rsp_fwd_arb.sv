@@ -3,34 +3,42 @@ module rsp_fwd_arb
   import rsp_pkg::*;
   import rsp_fwd_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic     [NUM_PORTS-1:0] hdr_valid,
-    input  hdr_rec_t                 hdr_rec    [NUM_PORTS],
-    output logic     [NUM_PORTS-1:0] hdr_ready,
-    input  logic     [NUM_PORTS-1:0] end_valid,
-    input  end_rec_t                 end_rec    [NUM_PORTS],
-    output logic     [NUM_PORTS-1:0] end_ready,
-    input  logic                     rel_valid,
-    input  end_rec_t                 rel_fin,
-    input  frame_t                   rel_ctx,
-    input  logic                     rel_convert,
-    output logic                     rel_ready,
-    output logic                     out_valid,
-    input  logic                     out_ready,
-    output rec_t                     out_rec
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] hdr_valid,
+    input hdr_rec_t hdr_rec[NUM_PORTS],
+    output logic [NUM_PORTS-1:0] hdr_ready,
+    input logic [NUM_PORTS-1:0] end_valid,
+    input end_rec_t end_rec[NUM_PORTS],
+    output logic [NUM_PORTS-1:0] end_ready,
+    input logic [NUM_PORTS-1:0] end_hold,  // the port's previous end-time decision is open
+    input logic rel_valid,
+    input end_rec_t rel_fin,
+    input frame_t rel_ctx,
+    input logic rel_convert,
+    output logic rel_ready,
+    output logic out_valid,
+    input logic out_ready,
+    output rec_t out_rec
 );
 
   logic [NUM_PORTS-1:0] open;  // header taken, end record awaited
 
   logic [NUM_PORTS-1:0] eligible;
   logic [NUM_PORTS-1:0] select;
+  logic                 rel_eligible;
 
   // A port's end record is taken only after its header record, even when the
   // classifier presents both at once or the next header early.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      eligible[p] = open[p] ? end_valid[p] : hdr_valid[p];
+      eligible[p] = open[p] ? end_valid[p] && !end_hold[p] : hdr_valid[p];
+    end
+    rel_eligible = rel_valid;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rel_fin.port == port_t'(p) && end_hold[p]) begin
+        rel_eligible = 1'b0;
+      end
     end
   end
 
@@ -46,8 +54,8 @@ module rsp_fwd_arb
   end
 
   // Released Syncs come after every port.
-  assign out_valid = |eligible || rel_valid;
-  assign rel_ready = out_ready && !(|eligible);
+  assign out_valid = |eligible || rel_eligible;
+  assign rel_ready = out_ready && !(|eligible) && rel_eligible;
 
   always_comb begin
     out_rec = '0;

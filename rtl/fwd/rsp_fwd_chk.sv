@@ -40,7 +40,10 @@ module rsp_fwd_chk
     input logic                                        rel_take,
     input logic                                        idle,
     input logic       [PARK_SLOTS-1:0]                 park_slots,
-    input logic       [PARK_SLOTS-1:0]                 park_woken
+    input logic       [PARK_SLOTS-1:0]                 park_woken,
+    input logic                                        park_valid,
+    input port_t                                       park_port,
+    input logic       [ NUM_PORTS-1:0]                 end_hold
 );
 
   localparam int CountW = 8;
@@ -210,10 +213,14 @@ module rsp_fwd_chk
     end
   end
 
-  // Every end taken is parked and no frame is between its header and its end, so no copy is
-  // left that could end and wake a decision still waiting.
-  assign orphaned = (park_slots & ~park_woken) != '0 && port_open == '0 && !end_take &&
-      ends_open == CountW'(parked);
+  // Every end taken is parked and every frame between its header and its end is held back
+  // behind an unwoken parked decision of its port, so no copy is left that could end and wake
+  // a decision still waiting. This is also the deadlock of the end gate.
+  logic [NUM_PORTS-1:0] blocked;
+
+  assign blocked  = end_hold & ~{{(NUM_PORTS - PARK_SLOTS) {1'b0}}, park_woken};
+  assign orphaned = (park_slots & ~park_woken) != '0 && (port_open & ~blocked) == '0 &&
+      !end_take && ends_open == CountW'(parked);
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < PARK_SLOTS; s++) begin
@@ -232,6 +239,27 @@ module rsp_fwd_chk
     a_retry_bound :
     assert property (@(posedge clk) disable iff (!rst_n) woken_age[s] < AgeW'(RETRY_BOUND));
   end
+
+  // A decision parks only in the free slot of its own port, so its waiting ports are kept.
+  a_park_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid |-> 32'(park_port) < PARK_SLOTS && !park_slots[park_port]);
+
+  // An end record held back behind its port's decision is taken soon after that decision is
+  // done. Lower ports go first, so the bound allows a record of every other port.
+  localparam int GATE_BOUND = 16;
+
+  for (genvar p = 0; p < NUM_GMII; p++) begin : g_gate
+    a_held_end_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        end_hold[p]
+    ) && end_valid[p] && port_open[p] |-> ##[0:GATE_BOUND] end_ready[p]);
+  end
+
+  // The table marks an arrival port at the header only for a ring port.
+  a_hdr_mark_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req.kind == DUP_HDR && req.arrival_set |-> is_ring_port(req.arrival));
 
   // HANDSHAKES
   a_enq_hold :
@@ -353,5 +381,8 @@ bind rsp_fwd rsp_fwd_chk u_fwd_chk (
     .rel_take   (hold_o.rel_valid && hold_o.rel_ready),
     .idle       (idle),
     .park_slots (u_park.valid),
-    .park_woken (u_park.woken)
+    .park_woken (u_park.woken),
+    .park_valid (park_valid),
+    .park_port  (park_ctx.ingress),
+    .end_hold   (end_hold)
 );

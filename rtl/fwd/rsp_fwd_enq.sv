@@ -32,7 +32,6 @@ module rsp_fwd_enq
     output port_t host_port,
     output logic host_unique,
     output logic host_dup,
-    input logic park_free,  // a parking slot is free
     output logic park_valid,
     output ctx_t park_ctx,
     output logic wake,  // an end-time response of a record was taken
@@ -89,10 +88,10 @@ module rsp_fwd_enq
 
   // GRANTS
   // End-time candidates that another copy still holds provisional keep their reservation and
-  // wait in a parking slot. Without a free slot they are returned as refused.
+  // wait in the parking slot of the ingress port.
   assign grant_now = head_ctx.req ? (head_grant & head_ctx.rsv) : head_ctx.rsv;
   assign waiting = (head_ctx.last && head_ctx.req) ? (head_defer & head_ctx.rsv) : '0;
-  assign parking = waiting != '0 && park_free;
+  assign parking = waiting != '0;
   assign returns = head_ctx.rsv & ~grant_now & ~(parking ? waiting : '0);
 
   // Counted ports granted at the header count with the end. A decision that parks a counted

@@ -7,7 +7,6 @@ module rsp_fwd_park
     input  logic rst_n,
     input  logic park_valid,
     input  ctx_t park_ctx,
-    output logic park_free,
     input  logic wake,
     output logic retry_valid,
     input  logic retry_ready,
@@ -20,23 +19,21 @@ module rsp_fwd_park
   logic  [PARK_SLOTS-1:0] valid;
   logic  [PARK_SLOTS-1:0] woken;
   ctx_t                   slot_ctx   [PARK_SLOTS];
-  slot_t                  free_slot;
+  slot_t                  park_slot;
   slot_t                  retry_slot;
   /* verilator lint_off UNUSEDSIGNAL */  // a retry takes only some fields of the context
   ctx_t                   retry_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SLOT CHOICE
+  // Every GMII port has its own slot. Forwarding takes a port's next end record only once the
+  // port's previous decision is done, so the slot is free whenever a decision parks.
+  assign park_slot = slot_t'(park_ctx.ingress);
+
   always_comb begin
-    park_free   = 1'b0;
-    free_slot   = '0;
     retry_valid = 1'b0;
     retry_slot  = '0;
     for (int s = PARK_SLOTS - 1; s >= 0; s--) begin
-      if (!valid[s]) begin
-        park_free = 1'b1;
-        free_slot = slot_t'(s);
-      end
       if (valid[s] && woken[s]) begin
         retry_valid = 1'b1;
         retry_slot  = slot_t'(s);
@@ -62,15 +59,15 @@ module rsp_fwd_park
         woken[retry_slot] <= 1'b0;
       end
       if (park_valid) begin
-        valid[free_slot] <= 1'b1;
-        woken[free_slot] <= 1'b0;
+        valid[park_slot] <= 1'b1;
+        woken[park_slot] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (park_valid) begin
-      slot_ctx[free_slot] <= park_ctx;
+      slot_ctx[park_slot] <= park_ctx;
     end
   end
 

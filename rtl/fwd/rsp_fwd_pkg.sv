@@ -5,7 +5,7 @@ package rsp_fwd_pkg;
   localparam int CTX_DEPTH = 2 ** DUP_TAG_W;
   localparam int INFLIGHT_W = 5;
   localparam int OWED_W = 3;
-  localparam int PARK_SLOTS = 4;  // end-time decisions waiting for another copy's end
+  localparam int PARK_SLOTS = NUM_GMII;  // one waiting end-time decision per GMII port
 
   // How a frame is handled, fixed at its header record
   typedef enum logic [3:0] {

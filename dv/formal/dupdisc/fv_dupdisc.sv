@@ -87,8 +87,10 @@ module fv_dupdisc
     if (req_valid) begin
       assume (req.key[KEY_W-1:FREE_KEY_W] == watch_key[KEY_W-1:FREE_KEY_W]);
     end
+    // Forwarding never cuts through to the host, and marks only a ring port at the header.
     if (req_valid && req.kind == DUP_HDR) begin
       assume (!req.cand[HOST_PORT]);
+      assume (!req.arrival_set || req.arrival != port_t'(HOST_PORT));
     end
     if (stalled) begin
       assume (req_valid && req == stalled_req);

@@ -7,6 +7,7 @@ module tb;
   localparam bit [47:0] NODE = 48'h0015_4E00_0010;
   localparam bit [47:0] SOURCE = 48'h0015_4E00_0160;
   localparam bit [47:0] GROUP = 48'h0115_4E00_0001;
+  localparam bit [47:0] LINK_SOURCE = 48'h0015_4E00_0480;  // a node behind an interlink
   localparam int TABLE_DELAY = 4;  // cycles from a request to its response
   localparam int STEP_CYCLES = 40;
 
@@ -203,12 +204,23 @@ module tb;
   endfunction
 
   // RECORD DRIVERS
+  logic     [NUM_PORTS-1:0] hdr_valid_r = '0;
+  hdr_rec_t                 hdr_rec_r   [NUM_PORTS];
+  logic     [NUM_PORTS-1:0] hdr_ready_w;
+  logic     [NUM_PORTS-1:0] end_valid_r = '0;
+  end_rec_t                 end_rec_r   [NUM_PORTS];
+  logic     [NUM_PORTS-1:0] end_ready_w;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_drive
+    assign hdr[p].valid   = hdr_valid_r[p];
+    assign hdr[p].rec     = hdr_rec_r[p];
+    assign hdr_ready_w[p] = hdr[p].ready;
+    assign fin[p].valid   = end_valid_r[p];
+    assign fin[p].rec     = end_rec_r[p];
+    assign end_ready_w[p] = fin[p].ready;
     initial begin
-      hdr[p].valid = 1'b0;
-      hdr[p].rec   = '0;
-      fin[p].valid = 1'b0;
-      fin[p].rec   = '0;
+      hdr_rec_r[p] = '0;
+      end_rec_r[p] = '0;
     end
   end
 
@@ -225,6 +237,7 @@ module tb;
     return key;
   endfunction
 
+  // Ring ports carry tagged frames from SOURCE, interlinks untagged ones from LINK_SOURCE.
   task automatic put_header(int port, handle_t handle, bit [15:0] seq);
     hdr_rec_t rec;
     rec = '0;
@@ -233,26 +246,17 @@ module tb;
     rec.admitted = 1'b1;
     rec.complete = 1'b1;
     rec.dst = GROUP;
-    rec.src = SOURCE;
-    rec.hsr = 1'b1;
+    rec.src = port < NUM_RING ? SOURCE : LINK_SOURCE;
+    rec.hsr = port < NUM_RING;
     rec.hsr_path = 4'(port % 2);
     rec.hsr_seq = seq;
     rec.ethertype = 16'h88B5;
     @(negedge clk);
-    case (port)
-      0: begin hdr[0].rec = rec; hdr[0].valid = 1'b1; end
-      1: begin hdr[1].rec = rec; hdr[1].valid = 1'b1; end
-      2: begin hdr[2].rec = rec; hdr[2].valid = 1'b1; end
-      default: begin hdr[3].rec = rec; hdr[3].valid = 1'b1; end
-    endcase
+    hdr_rec_r[port] = rec;
+    hdr_valid_r[port] = 1'b1;
     do @(posedge clk); while (!header_taken(port));
     @(negedge clk);
-    case (port)
-      0: hdr[0].valid = 1'b0;
-      1: hdr[1].valid = 1'b0;
-      2: hdr[2].valid = 1'b0;
-      default: hdr[3].valid = 1'b0;
-    endcase
+    hdr_valid_r[port] = 1'b0;
   endtask
 
   task automatic put_end(int port, handle_t handle, bit errored, int length);
@@ -265,38 +269,19 @@ module tb;
     rec.len = flen_t'(length);
     rec.hsr_lsdu_ok = 1'b1;
     @(negedge clk);
-    case (port)
-      0: begin fin[0].rec = rec; fin[0].valid = 1'b1; end
-      1: begin fin[1].rec = rec; fin[1].valid = 1'b1; end
-      2: begin fin[2].rec = rec; fin[2].valid = 1'b1; end
-      default: begin fin[3].rec = rec; fin[3].valid = 1'b1; end
-    endcase
+    end_rec_r[port] = rec;
+    end_valid_r[port] = 1'b1;
     do @(posedge clk); while (!end_taken(port));
     @(negedge clk);
-    case (port)
-      0: fin[0].valid = 1'b0;
-      1: fin[1].valid = 1'b0;
-      2: fin[2].valid = 1'b0;
-      default: fin[3].valid = 1'b0;
-    endcase
+    end_valid_r[port] = 1'b0;
   endtask
 
   function automatic bit header_taken(int port);
-    case (port)
-      0: return hdr[0].valid && hdr[0].ready;
-      1: return hdr[1].valid && hdr[1].ready;
-      2: return hdr[2].valid && hdr[2].ready;
-      default: return hdr[3].valid && hdr[3].ready;
-    endcase
+    return hdr_valid_r[port] && hdr_ready_w[port];
   endfunction
 
   function automatic bit end_taken(int port);
-    case (port)
-      0: return fin[0].valid && fin[0].ready;
-      1: return fin[1].valid && fin[1].ready;
-      2: return fin[2].valid && fin[2].ready;
-      default: return fin[3].valid && fin[3].ready;
-    endcase
+    return end_valid_r[port] && end_ready_w[port];
   endfunction
 
   task automatic settle();
@@ -466,56 +451,122 @@ module tb;
     end_test(start);
   endtask
 
-  // Five decisions wait at once, one more than there are slots. Every end wakes those already
-  // parked, and their retries wait again. One of the five finds no free slot, returns its port
-  // and closes; the other four are served after the undo that frees their port.
-  task automatic test_slots_full();
-    int start;
-    int refused;
-    int served;
-    start_test("slots_full", start);
+  // Both pairs as HSR-SAN RedBoxes, so that the interlinks make end-time requests too
+  task automatic redbox_config(bit on);
+    for (int p = 0; p < NUM_GMII; p++) begin
+      for (int s = 0; s < 2; s++) cfg.set[p][s].mode = on ? MODE_HSR_SAN : MODE_HSR;
+    end
+  endtask
 
-    // The frame whose undo frees the ports is open while the five wait, as a holding copy is.
-    expect_request(DUP_HDR, key_of(16'h0500), bit_of(1), '0, 1'b0, bit_of(1), '0);
+  int max_parked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && $countones(dut.u_park.valid) > max_parked) max_parked = $countones(dut.u_park.valid);
+  end
+
+  // Every GMII port's slot is taken at once: ports 1 to 5 wait for frame X of port 0, and X's
+  // own end waits for frame F, the next one of port 1. The end of F, and that of G, the next
+  // frame of port 4, are held back while their ports' first decisions wait, and X's end is still
+  // taken. It wakes the five, whose retries get their ports, which lets F and G in. The end of F
+  // wakes X, and nothing waiting is ever returned.
+  task automatic test_slots_full();
+    int         start;
+    dup_key_t   key_x = key_of(16'h0500);
+    dup_key_t   key_f = key_of(16'h0501);
+    dup_key_t   key_wait[6];
+    port_mask_t wait_port[6];
+    port_mask_t links[6] = '{'0, bit_of(4), bit_of(5), bit_of(5), '0, '0};
+    int         returns_before;
+    start_test("slots_full", start);
+    redbox_config(1'b1);
+    max_parked = 0;
+
+    // Frame X of port 0 is open while the others wait, as a holding copy is.
+    expect_request(DUP_HDR, key_x, bit_of(1), '0, 1'b0, bit_of(1), '0);
     put_header(0, 11'd50, 16'h0500);
     settle();
 
-    for (int f = 0; f < 5; f++) begin
-      dup_key_t key = key_of(16'h0400 + 16'(f));
-      int port = (f % 2 == 0) ? 1 : 3;
-      retry_cand[key] = bit_of(port - 1);
-      expect_request(DUP_HDR, key, bit_of(port - 1), '0, 1'b0, '0, bit_of(port - 1));
-      put_header(port, handle_t'(40 + f), 16'h0400 + 16'(f));
-      expect_request(DUP_END, key, bit_of(port - 1) | bit_of(HOST_PORT), '0, 1'b1,
-                     bit_of(HOST_PORT), bit_of(port - 1));
-      put_end(port, handle_t'(40 + f), 1'b0, 120);
+    // Ring ports 1 to 3 each wait for the other port of their ring
+    for (int port = 1; port < NUM_RING; port++) begin
+      key_wait[port] = key_of(16'h0400 + 16'(port));
+      wait_port[port] = bit_of(port ^ 1);
+      retry_cand[key_wait[port]] = wait_port[port];
+      expect_request(DUP_HDR, key_wait[port], wait_port[port], '0, 1'b0, '0, wait_port[port]);
+      put_header(port, handle_t'(40 + port), 16'h0400 + 16'(port));
+      expect_request(DUP_END, key_wait[port], wait_port[port] | bit_of(HOST_PORT) | links[port],
+                     '0, 1'b1, bit_of(HOST_PORT) | links[port], wait_port[port]);
+      put_end(port, handle_t'(40 + port), 1'b0, 120);
       settle();
     end
-    refused = 0;
-    for (int f = 0; f < 5; f++) refused += done_count(handle_t'(40 + f));
-    check(refused == 1, $sformatf("%0d of five waiting decisions closed, expected one", refused));
 
-    // One undo wakes the parked four, and their retries are granted
-    for (int f = 0; f < 5; f++) begin
-      int port = (f % 2 == 0) ? 1 : 3;
-      retry_policy[key_of(16'h0400 + 16'(f))] = '{bit_of(port - 1), '0};
+    // The interlinks take the node's numbers 0 and 1 and wait for ring port A of their pair
+    for (int port = 4; port < NUM_GMII; port++) begin
+      port_mask_t ring = (port == 4) ? 7'b0000011 : 7'b0001100;
+      key_wait[port] = key_of(16'(port - 4));
+      key_wait[port].src = LINK_SOURCE;
+      wait_port[port] = (port == 4) ? bit_of(0) : bit_of(2);
+      retry_cand[key_wait[port]] = wait_port[port];
+      put_header(port, handle_t'(40 + port), 16'h0);
+      expect_request(DUP_END, key_wait[port], ring | bit_of(HOST_PORT), '0, 1'b1,
+                     (ring & ~wait_port[port]) | bit_of(HOST_PORT), wait_port[port]);
+      put_end(port, handle_t'(40 + port), 1'b0, 120);
+      settle();
     end
-    expect_request(DUP_UNDO, key_of(16'h0500), '0, bit_of(1), 1'b0, '0, '0);
-    put_end(0, 11'd50, 1'b1, 120);
+    for (int port = 1; port < NUM_GMII; port++) begin
+      check(done_count(handle_t'(40 + port)) == 0, $sformatf("decision of port %0d closed", port));
+    end
+    check(dut.u_park.valid == 6'b111110, $sformatf("slots %b taken", dut.u_park.valid));
+    returns_before = returned.size();
+
+    // F and G come next on ports 1 and 4. Their ends are held back.
+    expect_request(DUP_HDR, key_f, bit_of(0), '0, 1'b0, '0, bit_of(0));
+    put_header(1, 11'd60, 16'h0501);
+    put_header(4, 11'd61, 16'h0);
+    fork
+      put_end(1, 11'd60, 1'b0, 120);
+      put_end(4, 11'd61, 1'b0, 120);
+    join_none
+    repeat (200) @(posedge clk);
+    check(end_valid_r[1] && end_valid_r[4] && done_count(11'd60) == 0 && done_count(11'd61) == 0,
+          "end of F or G taken while its port's decision waits");
+    check(dut.end_hold[1] && dut.end_hold[4], "ports 1 and 4 not held");
+
+    // X's end is taken and waits for F. Its response wakes the five, which are now granted.
+    for (int port = 1; port < NUM_GMII; port++) begin
+      retry_policy[key_wait[port]] = '{wait_port[port], '0};
+    end
+    retry_cand[key_x] = bit_of(HOST_PORT);
+    retry_policy[key_x] = '{bit_of(HOST_PORT), '0};
+    expect_request(DUP_END, key_x, bit_of(HOST_PORT) | bit_of(4), bit_of(1), 1'b1, bit_of(4),
+                   bit_of(HOST_PORT));
+    expect_request(DUP_END, key_f, bit_of(0) | bit_of(HOST_PORT) | bit_of(4), '0, 1'b1,
+                   bit_of(HOST_PORT) | bit_of(4), '0);
+    begin
+      dup_key_t key_g = key_of(16'd2);
+      key_g.src = LINK_SOURCE;
+      expect_request(DUP_END, key_g, 7'b1000011, '0, 1'b1, 7'b1000011, '0);
+    end
+    put_end(0, 11'd50, 1'b0, 120);
+    wait fork;
     settle();
-    for (int f = 0; f < 5; f++) begin
-      int port = (f % 2 == 0) ? 1 : 3;
-      check(done_count(handle_t'(40 + f)) == 1, $sformatf("decision %0d closed %0d times", f,
-                                                          done_count(handle_t'(40 + f))));
-      check(copies_to(handle_t'(40 + f), port - 1) + int'(port_returned(port - 1)) >= 1,
-            $sformatf("waiting port of decision %0d neither queued nor returned", f));
+
+    check(max_parked == NUM_GMII, $sformatf("at most %0d slots taken at once", max_parked));
+    for (int port = 1; port < NUM_GMII; port++) begin
+      int waited = 0;
+      for (int q = 0; q < NUM_PORTS; q++) if (wait_port[port][q]) waited = q;
+      check(done_count(handle_t'(40 + port)) == 1, $sformatf("decision of port %0d closed %0d times",
+                                                             port, done_count(handle_t'(40 + port))));
+      check(copies_to(handle_t'(40 + port), waited) == 1, $sformatf(
+            "waiting port %0d of the decision of port %0d not queued", waited, port));
     end
-    served = 0;
-    for (int f = 0; f < 5; f++) begin
-      int port = (f % 2 == 0) ? 1 : 3;
-      served += copies_to(handle_t'(40 + f), port - 1);
-    end
-    check(served == 4, $sformatf("%0d waiting decisions served, expected four", served));
+    check(done_count(11'd50) == 1 && copies_to(11'd50, HOST_PORT) == 1, "X not closed with its host copy");
+    check(done_count(11'd60) == 1 && done_count(11'd61) == 1, "F or G not closed");
+    // Port 0 of F is returned at its header and at its end, and nothing else
+    check(returned.size() == returns_before + 2 && returned[returns_before] == bit_of(0) &&
+          returned[$] == bit_of(0), $sformatf(
+          "returns %p, of them the last ones after the five waited, expected port 0 of F only",
+          returned));
+    redbox_config(1'b0);
     end_test(start);
   endtask
 
