@@ -72,6 +72,8 @@ Credits and reservations
 
 Forwarding makes at most one reservation or return per cycle, a port mask in one class. The queue counts reservations per egress and class. An enqueue uses up a reservation of its egress and class if one is open. The credit of an egress and class is registered from the counts after the current cycle, so it is net of every reservation made up to the cycle before it is read. It is published only while at least two entries remain under the class limit after all reservations, and while the free pool exceeds all open reservations by at least nine entries (seven ports that may reserve in one cycle, plus two). A port that is down publishes no credit.
 
+A reservation reaches the queue late in its cycle, behind the issue stage's credit mask and handshake. The total and every credit are therefore formed beforehand for each step the reservation can make (the count of its mask, 0 to 7, for the total, and 0 or 1 for each list), and the reservation only selects among them. Returns are counted without it, which is exact because a return never shares a cycle with a reservation.
+
 Reservations and enqueues arrive late in the cycle, so everything they can change is formed from registers first. The room left under each limit before the cycle's steps is compared with the steps of that list, which move depth and reservations by -3 to +2 together, and the reservation total takes one of 16 sums formed from its register.
 
 Init phase
@@ -92,4 +94,4 @@ Verification
 
 ``rsp_queue`` is tested together with ``rsp_bufmgr`` by the unit testbench described in the buffer manager's note (section Verification).
 
-The unit testbench in ``dv/unit/credit`` runs ``rsp_queue_credit`` for 200,000 cycles of random reservations, returns, enqueues, depth steps, limits and pool levels against a model that keeps the counts as this note states them, and compares the credits, ``rsv_underflow`` and the reservation total on every cycle. Beside it the round-robin arbiter ``rsp_bufmgr_arb`` runs at every width from 2 to 15 against a model that grants the first requester after the last grant. The bound checker ``rsp_queue_chk`` asserts that every pool entry is in a list, on the free list or held for the next enqueue, that an offered entry belongs to its egress, that a port that is down or has drops offers only discards, that no credit is published for a port that is down, that reservations never go below zero, and that at most one ``drop_flush`` pulse is ever owed.
+The unit testbench in ``dv/unit/credit`` runs ``rsp_queue_credit`` for 200,000 cycles of random reservations, returns (never in the cycle of a reservation), enqueues, depth steps, limits and pool levels against a model that keeps the counts as this note states them, and compares the credits, ``rsv_underflow`` and the reservation total on every cycle. Beside it the round-robin arbiter ``rsp_bufmgr_arb`` runs at every width from 2 to 15 against a model that grants the first requester after the last grant. The bound checker ``rsp_queue_chk`` asserts that every pool entry is in a list, on the free list or held for the next enqueue, that an offered entry belongs to its egress, that a port that is down or has drops offers only discards, that no credit is published for a port that is down, that reservations never go below zero, and that at most one ``drop_flush`` pulse is ever owed.

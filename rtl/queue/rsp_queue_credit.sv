@@ -36,8 +36,6 @@ module rsp_queue_credit
 
   localparam int SumW = CountW + 2;
   localparam int StepW = $clog2(NUM_PORTS + 1);
-  localparam int DeltaW = StepW + 1;  // signed change of the total, -8 to 7
-  localparam int Deltas = 2 ** DeltaW;
 
   // Up to seven reservations may land in the cycle a credit is read, so the
   // pool keeps that many entries in hand beyond the two of every list.
@@ -53,8 +51,10 @@ module rsp_queue_credit
   logic [NUM_PORTS-1:0][NUM_QCLASS-1:0]             step_used;
   logic [    StepW-1:0]                             count_up;
   logic [    StepW-1:0]                             count_unrsv;
-  logic [   DeltaW-1:0]                             total_delta;
-  logic [     SumW-1:0]                             total_at       [Deltas];
+  logic                                             used_early;
+  logic                                             used_late;
+  logic [     SumW-1:0]                             total_base;
+  logic [     SumW-1:0]                             total_at       [2**StepW][2];
 
   // RESERVATION COUNTS
   // The total moves by the counted steps of this cycle rather than being summed
@@ -83,25 +83,41 @@ module rsp_queue_credit
     end
   end
 
+  // RESERVATION TOTAL
+  // A reservation comes late in the cycle from the issue stage of forwarding, and all its ports
+  // are of one class, so it adds the count of its mask whatever the class. Returns and enqueues
+  // come from registers and are taken off first. Every total the reservation can give is formed
+  // before it arrives, and it only selects one. A return never shares a cycle with a
+  // reservation (the queue checker asserts it), so returns are counted without the reservation.
+  // An enqueue finds its port's count at zero only when a reservation of that port lands in the
+  // same cycle, which is kept apart as the late enqueue step.
   always_comb begin
     count_up    = '0;
     count_unrsv = '0;
+    used_early  = 1'b0;
+    used_late   = 1'b0;
     for (int g = 0; g < NUM_PORTS; g++) begin
+      count_up = count_up + StepW'(rsv_mask[g]);
       for (int c = 0; c < NUM_QCLASS; c++) begin
-        count_up    = count_up + StepW'(step_up[g][c]);
-        count_unrsv = count_unrsv + StepW'(step_unrsv[g][c]);
+        logic unrsv_early;
+        unrsv_early = unrsv_valid && unrsv_mask[g] && unrsv_class == qclass_e'(c)
+            && rsv[g][c] != '0;
+        count_unrsv = count_unrsv + StepW'(unrsv_early);
+        if (used_valid && used_port == port_t'(g) && used_class == qclass_e'(c)) begin
+          used_early = unrsv_early ? rsv[g][c] > CountW'(1) : rsv[g][c] != '0;
+          used_late  = step_used[g][c] && !used_early;
+        end
       end
     end
-    total_delta = DeltaW'(count_up) - DeltaW'(count_unrsv) - DeltaW'(|step_used);
+    total_base = rsv_total - SumW'(count_unrsv) - SumW'(used_early);
   end
 
-  // The steps arrive late in the cycle, so every total they can give is
-  // formed from the register first and the steps only select one.
   always_comb begin
-    for (int k = 0; k < Deltas; k++) begin
-      total_at[k] = rsv_total + SumW'($signed(DeltaW'(k)));
+    for (int up = 0; up < 2 ** StepW; up++) begin
+      total_at[up][0] = total_base + SumW'(up);
+      total_at[up][1] = total_base + SumW'(up) - SumW'(1);
     end
-    rsv_total_next = total_at[total_delta];
+    rsv_total_next = total_at[rsv_valid?count_up : '0][used_late];
   end
 
   // CREDITS
@@ -109,6 +125,8 @@ module rsp_queue_credit
   // reservation, because forwarding reads it one cycle late. The room left
   // before this cycle's steps is formed from registers, and the steps, which
   // move depth and reservations by -3 to +2 together, are compared with it.
+  // The outcome is formed for both values of the late reservation step, which
+  // then selects one.
   localparam int RoomW = SumW + 1;
 
   logic [NUM_PORTS-1:0][NUM_QCLASS-1:0] list_ok;
@@ -118,11 +136,28 @@ module rsp_queue_credit
       for (int c = 0; c < NUM_QCLASS; c++) begin
         logic signed [RoomW-1:0] room;
         logic signed [      3:0] steps;
+        logic        [      1:0] ok;
+        logic                    down_unrsv;
+        logic                    down_used;
+        logic                    was_zero;
+        logic                    was_one;
+        logic                    unrsv_step;
+        logic                    used_step;
         room = $signed(RoomW'((c == int'(QC_RING)) ? glb.ring_limit : glb.local_limit)) -
             $signed(RoomW'(depth[g][c])) - $signed(RoomW'(rsv[g][c])) - RoomW'(2);
-        steps = 4'(depth_up[g][c]) - 4'(depth_down[g][c]) + 4'(step_up[g][c]) -
-            4'(step_unrsv[g][c]) - 4'(step_used[g][c]);
-        list_ok[g][c] = room >= RoomW'(2) || (room >= -RoomW'(3) && steps <= 4'(room));
+        down_unrsv = unrsv_valid && unrsv_mask[g] && unrsv_class == qclass_e'(c);
+        down_used = used_valid && used_port == port_t'(g) && used_class == qclass_e'(c);
+        was_zero = rsv[g][c] == '0;
+        was_one = rsv[g][c] == CountW'(1);
+        for (int up = 0; up < 2; up++) begin
+          unrsv_step = down_unrsv && (!was_zero || up == 1);
+          used_step = down_used && (unrsv_step ? (!was_zero && !was_one) || (was_one && up == 1) :
+              !was_zero || up == 1);
+          steps = 4'(depth_up[g][c]) - 4'(depth_down[g][c]) + 4'(up) - 4'(unrsv_step) -
+              4'(used_step);
+          ok[up] = room >= RoomW'(2) || (room >= -RoomW'(3) && steps <= 4'(room));
+        end
+        list_ok[g][c] = ok[step_up[g][c]];
       end
     end
   end

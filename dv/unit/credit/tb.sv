@@ -201,7 +201,8 @@ module tb;
       rsv_valid   = $urandom_range(3, 0) == 0;
       rsv_mask    = NUM_PORTS'($urandom) & NUM_PORTS'($urandom);
       rsv_class   = qclass_e'($urandom_range(3, 0));
-      unrsv_valid = $urandom_range(1, 0) == 0;
+      // Forwarding makes at most one reservation or return per cycle.
+      unrsv_valid = !rsv_valid && $urandom_range(1, 0) == 0;
       unrsv_mask  = NUM_PORTS'($urandom) | NUM_PORTS'($urandom);
       unrsv_class = qclass_e'($urandom_range(3, 0));
       used_valid  = $urandom_range(2, 0) == 0;
