@@ -49,9 +49,11 @@ package rsp_dupdisc_pkg;
             end
           end
         end
-        if (arrival_set && 32'(arrival) < NUM_PORTS && old[arrival] == PST_CLEAR) begin
-          result.state[arrival] = PST_PROV;
-          result.grant[arrival] = 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (arrival_set && arrival == port_t'(p) && old[p] == PST_CLEAR) begin
+            result.state[p] = PST_PROV;
+            result.grant[p] = 1'b1;
+          end
         end
       end
 
