@@ -20,7 +20,7 @@ Structure
    * - ``rsp_csr_sup``
      - supervision registers (0x5000 to 0x50FF): generator settings out as ``sup_cfg``, the host delivery mask out as ``cfg.sup_to_host``, and the sent and late counters in flops
    * - ``rsp_csr_counters``
-     - 182 counters in a RAM behind 9-bit accumulators
+     - 189 counters in a RAM behind 9-bit accumulators
    * - ``rsp_csr_ptp``
      - registers of the PTP units (range 0x4000 to 0x4FFF): peer delay settings out as ``pdelay_cfg``, results and counters read from ``pdelay_sts``, and the link delay each rewriter adds
    * - ``rsp_csr_clock``
@@ -56,12 +56,12 @@ A change on a port whose old or new mode is QuadBox starts rounds in both pairs,
 Counters
 --------
 
-Each port has 26 counters. The event structs of the port are mapped to accumulator bits in register order. A round-robin slot walks all 182 counters, one per cycle. In each slot the RAM word is read, and in the next cycle the accumulator is added to it and written back, while the accumulator restarts from the events of the slot cycle. A register read takes the slot of its own counter in its setup cycle, and the sum that is written back is also the read data. This is what makes a read exact up to its setup cycle.
+Each port has 27 counters. The event structs of the port are mapped to accumulator bits in register order. A round-robin slot walks all 189 counters, one per cycle. In each slot the RAM word is read, and in the next cycle the accumulator is added to it and written back, while the accumulator restarts from the events of the slot cycle. A register read takes the slot of its own counter in its setup cycle, and the sum that is written back is also the read data. This is what makes a read exact up to its setup cycle.
 
 The accumulators are not cleared by the slot cycle itself. The slot is decoded from its register in the next cycle, so the address decode of a read, which comes 1,000 ps late through ``paddr``, reaches only the RAM read address and not the 140 accumulators. In that cycle the slot's accumulator already holds the events of the slot cycle. The events of every counter are registered for one cycle, so they are subtracted from the value that is added, and the accumulator restarts from them and the events of the current cycle.
 
 - The RAM is 224 x 32 bits (``{port, index}`` addressing) and goes through ``rsp_ram_1r1w``.
-- A counter is visited at least every 273 cycles (182 slots plus one stolen slot per three-cycle register read), and its accumulator holds one cycle more than that, so a 9-bit accumulator cannot overflow at one event per cycle. The accumulator width follows the number of counters.
+- A counter is visited at least every 284 cycles (189 slots plus one stolen slot per three-cycle register read), and its accumulator holds one cycle more than that, so a 9-bit accumulator cannot overflow at one event per cycle. The accumulator width follows the number of counters.
 - A word written in the previous cycle is taken from the write register, because the RAM returns the old word on a read of the address being written.
 - A live bit per counter replaces clearing the RAM after reset. A counter whose bit is clear reads as zero, so counters are zero in the first cycle after reset.
 - ``COUNTER_WRAP`` is set by the carry out of the add.

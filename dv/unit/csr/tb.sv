@@ -5,7 +5,7 @@ module tb;
   import rsp_pkg::*;
   import rsp_reg_pkg::*;
 
-  localparam int NumCounters = 26;
+  localparam int NumCounters = 27;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -237,7 +237,7 @@ module tb;
       end
       mac_rx_evt[p] <= {bits[20], bits[5:0]};
       mac_tx_evt[p] <= {bits[21], bits[6], bits[7], bits[8]};
-      fwd_evt[p]    <= {bits[9], bits[10], bits[11], bits[12], bits[13], bits[14], bits[25]};
+      fwd_evt[p]    <= {bits[9], bits[10], bits[11], bits[12], bits[13], bits[14], bits[25], bits[26]};
       buf_evt[p]    <= {bits[15], bits[17], bits[16]};
       que_evt[p]    <= {bits[18], bits[19]};
       step_evt[p]   <= {bits[22], bits[23], bits[24]};
@@ -365,7 +365,7 @@ module tb;
     expect_error(0, port_reg(6, REG_PORT_STATUS), "host port status");
     expect_error(0, port_reg(7, REG_PORT_CTRL), "port 7");
     expect_error(0, port_reg(2, 16'h000C), "hole in port block");
-    expect_error(0, cnt_reg(0, 26), "counter index 26");
+    expect_error(0, cnt_reg(0, 27), "counter index 27");
     expect_error(0, 16'h003C, "hole before HOLD_TIME");
     expect_error(0, BLK_CNT_BASE + 16'h0380, "counter port 7");
     expect_error(0, 16'h3020, "past the proxy table registers");
