@@ -51,8 +51,6 @@ module rsp_queue_credit
   logic [NUM_PORTS-1:0][NUM_QCLASS-1:0]             step_used;
   logic [    StepW-1:0]                             count_up;
   logic [    StepW-1:0]                             count_unrsv;
-  logic                                             used_early;
-  logic                                             used_late;
   logic [     SumW-1:0]                             total_base;
   logic [     SumW-1:0]                             total_at       [2**StepW][2];
 
@@ -84,32 +82,23 @@ module rsp_queue_credit
   end
 
   // RESERVATION TOTAL
-  // A reservation comes late in the cycle from the issue stage of forwarding, and all its ports
-  // are of one class, so it adds the count of its mask whatever the class. Returns and enqueues
-  // come from registers and are taken off first. Every total the reservation can give is formed
-  // before it arrives, and it only selects one. A return never shares a cycle with a
+  // A reservation comes late in the cycle from the issue stage of forwarding, and an enqueue
+  // late from the queue's limit check. All the reservation's ports are of one class, so it adds
+  // the count of its mask whatever the class, and an enqueue takes off at most one. Returns come
+  // from registers and are taken off first. Every total the two late steps can give is formed
+  // before they arrive, and they only select one. A return never shares a cycle with a
   // reservation (the queue checker asserts it), so returns are counted without the reservation.
-  // An enqueue finds its port's count at zero only when a reservation of that port lands in the
-  // same cycle, which is kept apart as the late enqueue step.
   always_comb begin
     count_up    = '0;
     count_unrsv = '0;
-    used_early  = 1'b0;
-    used_late   = 1'b0;
     for (int g = 0; g < NUM_PORTS; g++) begin
       count_up = count_up + StepW'(rsv_mask[g]);
       for (int c = 0; c < NUM_QCLASS; c++) begin
-        logic unrsv_early;
-        unrsv_early = unrsv_valid && unrsv_mask[g] && unrsv_class == qclass_e'(c)
-            && rsv[g][c] != '0;
-        count_unrsv = count_unrsv + StepW'(unrsv_early);
-        if (used_valid && used_port == port_t'(g) && used_class == qclass_e'(c)) begin
-          used_early = unrsv_early ? rsv[g][c] > CountW'(1) : rsv[g][c] != '0;
-          used_late  = step_used[g][c] && !used_early;
-        end
+        count_unrsv = count_unrsv + StepW'(unrsv_valid && unrsv_mask[g]
+            && unrsv_class == qclass_e'(c) && rsv[g][c] != '0);
       end
     end
-    total_base = rsv_total - SumW'(count_unrsv) - SumW'(used_early);
+    total_base = rsv_total - SumW'(count_unrsv);
   end
 
   always_comb begin
@@ -117,7 +106,7 @@ module rsp_queue_credit
       total_at[up][0] = total_base + SumW'(up);
       total_at[up][1] = total_base + SumW'(up) - SumW'(1);
     end
-    rsv_total_next = total_at[rsv_valid?count_up : '0][used_late];
+    rsv_total_next = total_at[rsv_valid?count_up : '0][|step_used];
   end
 
   // CREDITS
