@@ -423,7 +423,7 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
    * - ``random``
      - 400 keys, each with one to four copies on distinct ring ports, headers and ends in random order, one copy in five errored, ports and the host without credit at random, cut-through on or off, group, unicast, node and Sync frames. A model of the port states in the testbench predicts every copy of every key and the ``unique_rx``, ``dup_rx``, ``err_rx`` and ``drop_credit`` counts after each key. When two waiting decisions of one key want the same port at one wake, either may take it, and such a key is checked for its totals per port only.
 
-All fourteen pass in the simulator with the checkers of forwarding and the table bound. In ``random`` 370 keys were checked in full, 30 for their totals, and 82 made a decision wait. The twelve tests before the ingress mark, the host frames into both rings and the end hold also passed in Verilator (``--binary --timing --assert``, random initial state), and the tests as they stand now have not been run there. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
+All fourteen pass in the simulator with the checkers of forwarding and the table bound, and in Verilator (``--binary --timing --assert``, random initial state). In ``random`` 370 keys were checked in full, 30 for their totals, and 82 made a decision wait in the simulator, and 374, 26 and 83 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record in both simulators. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
 
 At the top level ``quadbox_smoke`` runs one switch with every GMII port in QuadBox mode and compares every frame that leaves a port with bytes it builds from the frame formats of the interface specification. It sends a 1,486-byte group frame from ring 1 (the other ring 1 port and both ring 2 ports get it with its tag unchanged, each within 1 µs SFD to SFD, the host once) and its second copy (nowhere), a unicast from port 1 and the same frame back round ring 2 (discarded), a ring 2 frame for the node, an untagged group frame, an own frame, a host frame for pair 1 (ring 2 only, tagged with the node's first number), frames on both interlinks (dropped), a one-step Sync from port 0 (correctionField of each of the three copies within 5 ns of the SFD-to-SFD time plus ``LINK_DELAY``, every other byte unchanged), a two-step Sync with its Follow_Up on port 1 (converted copies to ports 0, 2 and 3, the Follow_Up nowhere) and one supervision round of both pairs (each pair's own frame on its own ring only). It also checks ``UNIQUE``, ``DUPLICATE``, ``OWN``, ``ERRORED``, ``DROP_CREDIT``, ``SUP_SENT0`` and ``SUP_SENT1``. The forwarding unit of the tree before the QuadBox rules fails it at the ring 2 copies, and the supervision generator before QuadBox supervision fails its supervision round.
 
