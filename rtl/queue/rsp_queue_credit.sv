@@ -36,6 +36,8 @@ module rsp_queue_credit
 
   localparam int SumW = CountW + 2;
   localparam int StepW = $clog2(NUM_PORTS + 1);
+  localparam int DeltaW = StepW + 1;  // signed change of the total, -8 to 7
+  localparam int Deltas = 2 ** DeltaW;
 
   // Up to seven reservations may land in the cycle a credit is read, so the
   // pool keeps that many entries in hand beyond the two of every list.
@@ -51,8 +53,9 @@ module rsp_queue_credit
   logic [NUM_PORTS-1:0][NUM_QCLASS-1:0]             step_used;
   logic [    StepW-1:0]                             count_up;
   logic [    StepW-1:0]                             count_unrsv;
-  logic [     SumW-1:0]                             total_base;
-  logic [     SumW-1:0]                             total_at       [2**StepW][2];
+  logic [   DeltaW-1:0]                             delta_down;
+  logic [   DeltaW-1:0]                             delta_up;
+  logic [     SumW-1:0]                             total_at       [Deltas];
 
   // RESERVATION COUNTS
   // The total moves by the counted steps of this cycle rather than being summed
@@ -84,10 +87,10 @@ module rsp_queue_credit
   // RESERVATION TOTAL
   // A reservation comes late in the cycle from the issue stage of forwarding, and an enqueue
   // late from the queue's limit check. All the reservation's ports are of one class, so it adds
-  // the count of its mask whatever the class, and an enqueue takes off at most one. Returns come
-  // from registers and are taken off first. Every total the two late steps can give is formed
-  // before they arrive, and they only select one. A return never shares a cycle with a
-  // reservation (the queue checker asserts it), so returns are counted without the reservation.
+  // the count of its mask whatever the class. Every total a cycle can give is formed from the
+  // register first, the steps of the cycle form a small signed change that selects one, and the
+  // reservation's valid picks between the changes with and without it. A return never shares a
+  // cycle with a reservation (the queue checker asserts it), so returns are counted without it.
   always_comb begin
     count_up    = '0;
     count_unrsv = '0;
@@ -98,15 +101,15 @@ module rsp_queue_credit
             && unrsv_class == qclass_e'(c) && rsv[g][c] != '0);
       end
     end
-    total_base = rsv_total - SumW'(count_unrsv);
+    delta_down = -DeltaW'(count_unrsv) - DeltaW'(|step_used);
+    delta_up   = DeltaW'(count_up) + delta_down;
   end
 
   always_comb begin
-    for (int up = 0; up < 2 ** StepW; up++) begin
-      total_at[up][0] = total_base + SumW'(up);
-      total_at[up][1] = total_base + SumW'(up) - SumW'(1);
+    for (int k = 0; k < Deltas; k++) begin
+      total_at[k] = rsv_total + SumW'($signed(DeltaW'(k)));
     end
-    rsv_total_next = total_at[rsv_valid?count_up : '0][|step_used];
+    rsv_total_next = rsv_valid ? total_at[delta_up] : total_at[delta_down];
   end
 
   // CREDITS
