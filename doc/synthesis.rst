@@ -198,6 +198,8 @@ The estimate is sensitive to small changes of the RTL. Runs on nearly the same R
      - -265
      - the issue stage's job into the queue's reservation total
 
+The path of the issue stage's job into the queue's reservation total has since been taken apart. The queue now forms every total that a cycle can give from its register and lets the reservation and the enqueue only select one, and a later ``make synth`` of that tree gave the path 32 ps of netlist slack, with the layout estimate met by 10 ps. That run did not repeat the other rows of the table.
+
 Most of these are single adds or compares of 32 bits or more, which the netlist builds as ripple chains of the smallest cells and the estimate meets once they are sized. The counters of the PTP units would need a carry split or a counter RAM like the port counters to meet the clock in the netlist without sizing.
 
 Fan-out nets are left to layout buffering. The heaviest are these.
