@@ -179,6 +179,7 @@ module tb;
   int err_count[NUM_PORTS];
   int credit_count[NUM_PORTS];
   int sup_count[NUM_PORTS];
+  int link_tagged_count[NUM_PORTS];
 
   int   cycle = 0;
   int   enq_cycles[$];  // cycle of each entry of enqueued
@@ -200,6 +201,7 @@ module tb;
         err_count[p] += int'(evt[p].err_rx);
         credit_count[p] += int'(evt[p].drop_credit);
         sup_count[p] += int'(evt[p].sup_rx);
+        link_tagged_count[p] += int'(evt[p].link_tagged);
       end
     end
   end
@@ -215,6 +217,7 @@ module tb;
       err_count[p] = 0;
       credit_count[p] = 0;
       sup_count[p] = 0;
+      link_tagged_count[p] = 0;
     end
   endfunction
 
@@ -610,8 +613,9 @@ module tb;
     end_test(start);
   endtask
 
-  // R3: a corrupt first copy from port 0 was cut through to ports 2 and 3. The good copy from
-  // port 1 is held for them at its header and sent to both at its good end.
+  // R3: a corrupt first copy from port 0 was cut through to ports 2 and 3 and marked port 0.
+  // The good copy from port 1 is held for all three at its header and sent to them at its good
+  // end.
   task automatic test_corrupt_first();
     int     start;
     frame_d a;
@@ -627,8 +631,8 @@ module tb;
                                                      sent_to(a.handle)));
     put_header(b);
     settle();
-    check(sent_to(b.handle) == bit_of(0), $sformatf("good copy cut through to %b, expected 0",
-                                                     sent_to(b.handle)));
+    check(sent_to(b.handle) == '0, $sformatf("good copy cut through to %b, expected nowhere",
+                                              sent_to(b.handle)));
     put_end(a, 1'b1);
     settle();
     put_end(b, 1'b0);
@@ -636,7 +640,8 @@ module tb;
     check(sent_to(a.handle) == 7'b0001110, "corrupt copy got more copies at its end");
     check(sent_to(b.handle) == 7'b1001101, $sformatf("good copy sent to %b, expected 2, 3, 0 and host",
                                                       sent_to(b.handle)));
-    for (int p = 2; p < 4; p++) begin
+    for (int p = 0; p < 4; p++) begin
+      if (p == 1) continue;
       entry = entry_of(b.handle, p);
       check(entry.action.fmt == FMT_ASIS && !entry.action.cut_through &&
             entry.action.len == flen_t'(FRAME_LEN) && entry.qclass == QC_RING,
@@ -648,8 +653,8 @@ module tb;
     end_test(start);
   endtask
 
-  // Two good copies from both ring 1 ports meet. The later one was already cut through to port
-  // 0 at its header, as the rules allow, and gets nothing else.
+  // Two good copies from both ring 1 ports meet. The later one finds port 0 marked by the first
+  // copy's header, is held for it, and gets nothing once the first copy ends good.
   task automatic test_copies_meet();
     int     start;
     frame_d a;
@@ -667,7 +672,7 @@ module tb;
     put_end(b, 1'b0);
     settle();
     check(sent_to(a.handle) == 7'b0001110, $sformatf("first copy sent to %b", sent_to(a.handle)));
-    check(sent_to(b.handle) == bit_of(0), $sformatf("second copy sent to %b", sent_to(b.handle)));
+    check(sent_to(b.handle) == '0, $sformatf("second copy sent to %b", sent_to(b.handle)));
     check(unique_count[0] == 1 && dup_count[0] == 0, "counters of port 0");
     check(unique_count[1] == 0 && dup_count[1] == 1, "counters of port 1");
 
@@ -683,13 +688,15 @@ module tb;
     end_test(start);
   endtask
 
-  // A frame from ring 1 comes back round ring 2 on both ports and is discarded. When it comes
-  // back before its first copy ended, one copy goes back to port 0, as the rules say.
+  // A frame from ring 1 comes back round ring 2 on both ports and is discarded, also when it
+  // comes back before its first copy ended. A return that ends first waits for the ports the
+  // first copy holds, port 0 included, and is sent there only when the first copy ends errored.
   task automatic test_return();
     int     start;
     frame_d a;
     frame_d b;
     frame_d c;
+    enq_t   entry;
     start_test("return", start);
 
     a = ring_frame(0, 20, GROUP, 16'h50);
@@ -719,19 +726,91 @@ module tb;
     put_end(c, 1'b0);
     settle();
     check(sent_to(a.handle) == 7'b0001110, $sformatf("first copy sent to %b", sent_to(a.handle)));
-    check(sent_to(b.handle) == bit_of(0), $sformatf("early return on port 3 sent to %b",
-                                                     sent_to(b.handle)));
+    check(sent_to(b.handle) == '0, $sformatf("early return on port 3 sent to %b",
+                                              sent_to(b.handle)));
     check(sent_to(c.handle) == '0, $sformatf("early return on port 2 sent to %b",
                                               sent_to(c.handle)));
-    // The copy back to port 0 is a copy into the other ring, so port 3 counts UNIQUE.
-    check(unique_count[3] == 1 && dup_count[3] == 1 && dup_count[2] == 2, $sformatf(
+    check(unique_count[3] == 0 && dup_count[3] == 2 && dup_count[2] == 2, $sformatf(
           "port 3 UNIQUE %0d DUPLICATE %0d, port 2 DUPLICATE %0d", unique_count[3], dup_count[3],
           dup_count[2]));
+
+    // The return ends before the first copy, which then ends errored or good
+    for (int round = 0; round < 2; round++) begin
+      a = ring_frame(0, 26 + 2 * round, PEER, 16'h52 + 16'(round));
+      b = ring_frame(3, 27 + 2 * round, PEER, 16'h52 + 16'(round));
+      put_header(a);
+      settle();
+      put_header(b);
+      settle();
+      check(sent_to(b.handle) == '0, $sformatf("round %0d: return cut through to %b", round,
+                                                sent_to(b.handle)));
+      put_end(b, 1'b0);
+      settle();
+      check(done_count(b.handle) == 0, "return closed while the first copy holds port 0");
+      put_end(a, round == 0);
+      settle();
+      check(done_count(b.handle) == 1, "return not closed");
+      check(sent_to(b.handle) == (round == 0 ? 7'b0000111 : '0), $sformatf(
+            "round %0d: return sent to %b after the first copy ended %s", round,
+            sent_to(b.handle), round == 0 ? "errored" : "good"));
+      if (round == 0) begin
+        entry = entry_of(b.handle, 0);
+        check(!entry.action.cut_through && entry.action.len == flen_t'(FRAME_LEN),
+              "copy to port 0 not stored");
+      end
+    end
     end_test(start);
   endtask
 
-  // The later copy ends first and waits for ports 2 and 3. The first copy then ends errored and
-  // the waiting copy is sent there, or ends good and the waiting copy is dropped.
+  // A Sync or Announce from ring 1 that comes back round ring 2, before or after its first copy
+  // ended, is never sent back into ring 1.
+  task automatic test_return_sync();
+    int     start;
+    frame_d a;
+    frame_d b;
+    frame_d c;
+    start_test("return_sync", start);
+
+    for (int round = 0; round < 4; round++) begin
+      a = ring_frame(round[0], 60 + 3 * round, PTP_GROUP, 16'h58 + 16'(round));
+      a.ptp = 1'b1;
+      a.ptp_msg = round < 2 ? PTP_SYNC : PTP_ANNOUNCE;
+      b = a;
+      b.port = 2;
+      b.handle = handle_t'(61 + 3 * round);
+      c = a;
+      c.port = 3;
+      c.handle = handle_t'(62 + 3 * round);
+      put_header(a);
+      settle();
+      if (round[1]) begin
+        put_end(a, 1'b0);
+        settle();
+      end
+      put_header(b);
+      settle();
+      put_header(c);
+      settle();
+      put_end(b, 1'b0);
+      settle();
+      put_end(c, 1'b0);
+      settle();
+      if (!round[1]) begin
+        put_end(a, 1'b0);
+        settle();
+      end
+      check(sent_to(a.handle) == (bit_of(round[0] ^ 1) | 7'b0001100), $sformatf(
+            "round %0d: first copy sent to %b", round, sent_to(a.handle)));
+      check(sent_to(b.handle) == '0 && sent_to(c.handle) == '0, $sformatf(
+            "round %0d: returns sent to %b and %b", round, sent_to(b.handle), sent_to(c.handle)));
+      check(done_count(a.handle) == 1 && done_count(b.handle) == 1 && done_count(c.handle) == 1,
+            "copies not closed once");
+    end
+    end_test(start);
+  endtask
+
+  // The later copy ends first and waits for ports 0, 2 and 3. The first copy then ends errored
+  // and the waiting copy is sent there, or ends good and the waiting copy is dropped.
   task automatic test_wait();
     int     start;
     frame_d a;
@@ -747,8 +826,7 @@ module tb;
       settle();
       put_end(b, 1'b0);
       settle();
-      check(sent_to(b.handle) == bit_of(0), $sformatf("waiting copy sent to %b",
-                                                       sent_to(b.handle)));
+      check(sent_to(b.handle) == '0, $sformatf("waiting copy sent to %b", sent_to(b.handle)));
       check(done_count(b.handle) == 0 && inflight[1][0], "waiting copy closed before the wait ended");
       check(unique_count[1] == round && dup_count[1] == 0, "waiting copy counted before the wait ended");
       put_end(a, round == 0);
@@ -759,8 +837,8 @@ module tb;
               "copy after an errored first copy sent to %b", sent_to(b.handle)));
         check(unique_count[1] == 1 && dup_count[1] == 0 && err_count[0] == 1, "counters of round 0");
       end else begin
-        check(sent_to(b.handle) == bit_of(0), $sformatf(
-              "copy after a good first copy sent to %b", sent_to(b.handle)));
+        check(sent_to(b.handle) == '0, $sformatf("copy after a good first copy sent to %b",
+                                                 sent_to(b.handle)));
         check(unique_count[1] == 1 && dup_count[1] == 1 && unique_count[0] == 1,
               "counters of round 1");
       end
@@ -798,7 +876,8 @@ module tb;
     end_test(start);
   endtask
 
-  // Host frames go to the chosen pair only, tagged with the node's numbers, and come back as own.
+  // Host frames for either pair go into both rings with one number of the node, and come back
+  // as own. A port of the other ring that is not a QuadBox port gets none.
   task automatic test_host_pair();
     int     start;
     frame_d f;
@@ -813,16 +892,31 @@ module tb;
       f.src = NODE;
       f.host_dest = 4'(pair);
       send(f, 1'b0);
-      check(sent_to(f.handle) == (pair == 0 ? 7'b0000011 : 7'b0001100), $sformatf(
-            "host frame to pair %0d sent to %b", pair, sent_to(f.handle)));
-      for (int side = 0; side < 2; side++) begin
-        entry = entry_of(f.handle, 2 * pair + side);
+      check(sent_to(f.handle) == 7'b0001111, $sformatf("host frame to pair %0d sent to %b", pair,
+                                                        sent_to(f.handle)));
+      check(copies_of(f.handle) == 4 && done_count(f.handle) == 1, "host frame copies");
+      for (int port = 0; port < 4; port++) begin
+        entry = entry_of(f.handle, port);
         check(entry.action.fmt == FMT_TAG_ADD && entry.action.seq == 16'(pair) &&
-              entry.action.path == 4'(side) && entry.qclass == QC_LOCAL, $sformatf(
-              "host copy to port %0d: fmt %s seq %0d path %0d", 2 * pair + side,
-              entry.action.fmt.name(), entry.action.seq, entry.action.path));
+              entry.action.path == {cfg.set[port][0].net_id, port[0]} && entry.qclass == QC_LOCAL,
+              $sformatf("host copy to port %0d: fmt %s seq %0d path %0d", port,
+                        entry.action.fmt.name(), entry.action.seq, entry.action.path));
       end
     end
+
+    // Port 3 taken out of the QuadBox
+    set_port(3, 1'b1, MODE_HSR, 1'b1);
+    f = '{default: '0};
+    f.port = HOST_PORT;
+    f.handle = handle_t'(54);
+    f.dst = GROUP;
+    f.src = NODE;
+    f.host_dest = 4'd0;
+    send(f, 1'b0);
+    check(sent_to(f.handle) == 7'b0000111, $sformatf(
+          "host frame with port 3 out of the QuadBox sent to %b", sent_to(f.handle)));
+    check(entry_of(f.handle, 2).action.seq == 16'd2, "third host frame did not take number 2");
+    set_port(3, 1'b1, MODE_QUADBOX, 1'b1);
 
     // The pair 1 frame comes back round ring 2, and round ring 1 through another QuadBox
     f = ring_frame(2, 52, GROUP, 16'd1);
@@ -876,6 +970,7 @@ module tb;
     frame_d     f;
     bit         errored;
     bit         use_hdr;
+    port_mask_t hdr_mark;  // ingress port made provisional at the header
     port_mask_t hdr_grant;
     port_mask_t hdr_defer;
     bit         hdr_counted_grant;
@@ -933,6 +1028,11 @@ module tb;
 
   function automatic void model_header(int c);
     port_mask_t dests;
+    int         port = cm[c].f.port;
+    if (ring_kind(cm[c].f) && st[port] == ST_CLEAR) begin
+      st[port] = ST_PROV;
+      cm[c].hdr_mark = bit_of(port);
+    end
     cm[c].use_hdr = cfg.set[0][0].cut_through && ring_kind(cm[c].f);
     if (!cm[c].use_hdr) return;
     dests = ring_dests(cm[c].f.port);
@@ -964,10 +1064,14 @@ module tb;
 
     if (cm[c].errored) begin
       m_err[port]++;
-      for (int q = 0; q < NUM_PORTS; q++) if (cm[c].hdr_grant[q] && st[q] == ST_PROV) st[q] = ST_ERR;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if ((cm[c].hdr_grant[q] || cm[c].hdr_mark[q]) && st[q] == ST_PROV) st[q] = ST_ERR;
+      end
     end else begin
-      for (int q = 0; q < NUM_PORTS; q++) if (cm[c].hdr_grant[q] && st[q] == ST_PROV) st[q] = ST_FIRM;
-      if (!cm[c].f.ptp) st[port] = ST_FIRM;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if ((cm[c].hdr_grant[q] || cm[c].hdr_mark[q]) && st[q] == ST_PROV) st[q] = ST_FIRM;
+      end
+      st[port] = ST_FIRM;
       cand = cm[c].hdr_defer;
       if (host_kind(cm[c].f)) cand |= bit_of(HOST_PORT);
       if (!cm[c].use_hdr && ring_kind(cm[c].f)) cand |= ring_dests(port);
@@ -1225,6 +1329,40 @@ module tb;
     end_test(start);
   endtask
 
+  // An HSR-tagged frame on the interlink of a RedBox pair is dropped and counts LINK_TAGGED
+  // when it ends good. An errored one counts ERRORED only, and under a node set it counts neither.
+  task automatic test_link_tagged();
+    int     start;
+    frame_d f;
+    start_test("link_tagged", start);
+    redbox_config();
+
+    f = ring_frame(4, 120, GROUP, 16'h120);
+    send(f, 1'b0);
+    check(sent_to(f.handle) == '0 && done_count(f.handle) == 1, $sformatf(
+          "tagged interlink frame sent to %b, %0d done", sent_to(f.handle), done_count(f.handle)));
+    check(link_tagged_count[4] == 1 && err_count[4] == 0, $sformatf(
+          "good tagged frame: LINK_TAGGED %0d ERRORED %0d", link_tagged_count[4], err_count[4]));
+
+    f = ring_frame(4, 121, PEER, 16'h121);
+    send(f, 1'b1);
+    check(link_tagged_count[4] == 1 && err_count[4] == 1, $sformatf(
+          "errored tagged frame: LINK_TAGGED %0d ERRORED %0d", link_tagged_count[4], err_count[4]));
+
+    f = ring_frame(4, 122, GROUP, 16'h122);
+    f.hsr = 1'b0;
+    send(f, 1'b0);
+    check(link_tagged_count[4] == 1 && sent_to(f.handle) != '0, "untagged interlink frame");
+
+    // Port 5 under an HSR node set drops every frame without counting it here
+    f = ring_frame(5, 123, GROUP, 16'h123);
+    send(f, 1'b0);
+    check(sent_to(f.handle) == '0 && link_tagged_count[5] == 0, "tagged frame on a node interlink");
+    check(link_tagged_count[0] == 0 && link_tagged_count[1] == 0 && link_tagged_count[HOST_PORT] == 0,
+          "LINK_TAGGED on another port");
+    end_test(start);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1235,11 +1373,13 @@ module tb;
     test_corrupt_first();
     test_copies_meet();
     test_return();
+    test_return_sync();
     test_wait();
     test_held_sync();
     test_host_pair();
     test_credit();
     test_ends_together();
+    test_link_tagged();
     void'($urandom(32'd11));
     test_random(400);
     $display("%0d checks", checks);
