@@ -448,6 +448,9 @@ HSR-SAN RedBox
      - untagged, destination is the node address
      - host, no duplicate check
    * - I
+     - untagged, unicast to a proxy node of the pair
+     - nowhere
+   * - I
      - untagged, group destination
      - A and B, tagged with the node's next sequence number, and the host
    * - I
@@ -497,13 +500,16 @@ Learning
   At the good end record of a frame received on an interlink, the source address is learned for the interlink's pair when both the frame's set and the interlink's active set are in a RedBox mode and the source is not a group address. When a valid entry of the set holds that address and pair, its age restarts. Otherwise the lowest free way of the set takes the address with a new age, and ``PROXY_LEARN_MISS`` counts. When all four ways hold valid entries, the address is not learned, and both ``PROXY_LEARN_MISS`` and ``PROXY_OVERFLOW`` count. Errored frames are never learned.
 
 Lookup
-  The source and the destination of every header record are looked up among the valid entries of the ingress port's pair when forwarding takes the record. The result is used on ring ports of RedBox pairs: a tagged frame from a proxy node is removed as its originator's, and a unicast to a proxy node is not sent to the other ring port. A learn is seen by the lookups of header records that forwarding takes from the classifiers two or more cycles after it has evaluated the learning end record. Records taken earlier may or may not see it.
+  The source and the destination of every header record are looked up among the valid entries of the ingress port's pair when forwarding takes the record. The result is used on the ports of RedBox pairs. On a ring port, a tagged frame from a proxy node is removed as its originator's, and a unicast to a proxy node is not sent to the other ring port. On the interlink, a unicast to another proxy node of the pair is sent nowhere, because that node is on the interlink's own network. It takes no sequence number and makes no table request, and its source is still learned. A learn is seen by the lookups of header records that forwarding takes from the classifiers 17 or more cycles after it has evaluated the learning end record. Records taken earlier may or may not see it.
 
 Ageing
   A tick is 2^20 core cycles (2.62144 ms). An entry's age is the number of ticks that started since it was learned or last refreshed. When ``PROXY_FORGET`` is not zero, an entry whose age reaches ``PROXY_FORGET`` is removed within 128 core cycles. ``PROXY_FORGET`` = 0 turns ageing off.
 
 Clearing
-  All entries of a pair are removed within two cycles after a commit changes the active mode of any of the pair's ports (A, B or I). ``PROXY_CTRL`` removes all entries, the entries of one pair or the entry named by ``PROXY_INDEX``. A learn is lost when its pair's entries, all entries or the entry it would write are removed in the same cycle, and it still counts. The table is empty after core reset.
+  All entries of a pair are removed within two cycles after a commit changes the active mode of any of the pair's ports (A, B or I). ``PROXY_CTRL`` removes all entries, the entries of one pair or the entry named by ``PROXY_INDEX``. A learn is lost when all entries or its pair's entries are removed in any cycle from the one in which forwarding evaluates its end record to the one in which it is written, or when the entry it would write is removed in the cycle it is written. A lost learn still counts. The table is empty after core reset.
+
+Order on one set
+  Learns are written in the order forwarding evaluated their end records. When a removal, a learn and an ageing step meet on one entry in one cycle, the removal wins over the learn and the learn wins over ageing, so a refreshed entry is never aged out by the step that read its old age. A register read never changes the table and sees it as it was in the cycle it was sampled.
 
 Access
   ``PROXY_ENTRY_HI``, ``PROXY_ENTRY_LO`` and ``PROXY_ENTRY_AGE`` show entry ``PROXY_INDEX``, sampled two cycles before the access phase of the read. An entry that is not valid reads zero in all three. Software that needs a consistent address reads ``PROXY_ENTRY_HI``, ``PROXY_ENTRY_LO`` and ``PROXY_ENTRY_HI`` again.
