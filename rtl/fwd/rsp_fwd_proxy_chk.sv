@@ -1,23 +1,43 @@
-// Assertions on the proxy node table: record hold, full rate, unique entries and clears.
+// Assertions on the proxy node table: record hold, record rate, unique entries, clears and learn queue.
 module rsp_fwd_proxy_chk
   import rsp_pkg::*;
   import rsp_fwd_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 in_ready,
-    input logic                 out_valid,
-    input logic                 out_ready,
-    input rec_t                 out_rec,
-    input logic                 busy,
-    input logic                 valid     [PROXY_ENTRIES],
-    input logic                 pair      [PROXY_ENTRIES],
-    input logic [         47:0] addr      [PROXY_ENTRIES],
-    input logic                 clear_all,
-    input logic [NUM_PAIRS-1:0] pair_clear,
-    input logic                 learn_miss,
-    input logic                 overflow
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     in_ready,
+    input logic                     out_valid,
+    input logic                     out_ready,
+    input rec_t                     out_rec,
+    input logic                     busy,
+    input logic [              1:0] slot,
+    input logic                     valid      [PROXY_ENTRIES],
+    input logic                     pair       [PROXY_ENTRIES],
+    input logic                     write_valid,
+    input logic [PROXY_INDEX_W-1:0] write_index,
+    input logic [             47:0] write_addr,
+    input logic                     learn_valid,
+    input logic [              2:0] queue_count,
+    input logic [  PROXY_AGE_W-1:0] now,
+    input logic [  PROXY_AGE_W-1:0] now_ahead,
+    input logic                     clear_all,
+    input logic [    NUM_PAIRS-1:0] pair_clear,
+    input logic                     learn_miss,
+    input logic                     overflow
 );
+
+  localparam int LearnDepth = 4;
+
+  // ADDRESSES WRITTEN
+  // The checker keeps the address of every entry from the write port, because
+  // the table holds them in RAM.
+  logic [47:0] addr[PROXY_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      addr[write_index] <= write_addr;
+    end
+  end
 
   // One address and pair is held by one way at most.
   logic duplicate;
@@ -69,8 +89,9 @@ module rsp_fwd_proxy_chk
       out_rec
   ));
 
-  a_full_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) out_ready |-> in_ready);
+  // A record is taken in every learn slot while the output is taken.
+  a_record_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) out_ready && slot == 2'd0 |-> in_ready);
 
   a_busy_with_output :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> busy);
@@ -97,21 +118,40 @@ module rsp_fwd_proxy_chk
   a_overflow_is_miss :
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> learn_miss);
 
+  // The forwarding unit gives at most one learn per record taken from the
+  // table plus the two in its record FIFO, so the queue never fills.
+  a_learn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) learn_valid |-> queue_count < 3'(LearnDepth));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'(LearnDepth));
+
+  a_tick_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      now_ahead == now || now_ahead == PROXY_AGE_W'(now + 1'b1));
+
 endmodule
 
 bind rsp_fwd_proxy rsp_fwd_proxy_chk u_proxy_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_ready  (in_ready),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .out_rec   (out_rec),
-    .busy      (busy),
-    .valid     (valid),
-    .pair      (pair),
-    .addr      (addr),
-    .clear_all (acc.clear_all),
-    .pair_clear(pair_clear),
-    .learn_miss(acc.learn_miss),
-    .overflow  (acc.overflow)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_ready   (in_ready),
+    .out_valid  (out_valid),
+    .out_ready  (out_ready),
+    .out_rec    (out_rec),
+    .busy       (busy),
+    .slot       (slot),
+    .valid      (valid),
+    .pair       (pair),
+    .write_valid(learn_write),
+    .write_index({write_way, learn_set}),
+    .write_addr (learn_addr_q),
+    .learn_valid(learn_valid),
+    .queue_count(queue_count),
+    .now        (now),
+    .now_ahead  (now_ahead),
+    .clear_all  (acc.clear_all),
+    .pair_clear (pair_clear),
+    .learn_miss (acc.learn_miss),
+    .overflow   (acc.overflow)
 );

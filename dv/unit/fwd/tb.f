@@ -19,6 +19,7 @@ rtl/fwd/rsp_fwd_park.sv
 rtl/fwd/rsp_fwd.sv
 rtl/fwd/rsp_fwd_chk.sv
 rtl/common/rsp_ram_sp.sv
+rtl/common/rsp_ram_1r1w.sv
 -f rtl/dupdisc/dupdisc.f
 rtl/dupdisc/rsp_dupdisc_chk.sv
 dv/unit/rsp_unit_watchdog.sv

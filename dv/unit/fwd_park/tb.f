@@ -9,6 +9,7 @@ rtl/common/rsp_cfg_if.sv
 rtl/common/rsp_proxy_if.sv
 rtl/common/rsp_hold_if.sv
 rtl/common/rsp_sync_fifo.sv
+rtl/common/rsp_ram_1r1w.sv
 rtl/fwd/rsp_fwd_proxy.sv
 rtl/fwd/rsp_fwd_arb.sv
 rtl/fwd/rsp_fwd_rules.sv

@@ -1,4 +1,4 @@
-// Unit test of the proxy node table: learning, lookup at full rate, clearing, ageing and access.
+// Unit test of the proxy node table: learning, lookup at the record rate, clearing, ageing and access.
 `timescale 1ns / 1ps
 
 module tb;
@@ -12,6 +12,8 @@ module tb;
   localparam int ScrubCycles = 128;
   localparam int RandomCycles = 30000;
   localparam int FullRateCycles = 3000;
+  localparam int Slots = 4;  // one record and one learn every four cycles
+  localparam int LearnDepth = 4;
   localparam int PoolSize = 96;
   localparam int HotSets = 5;
 
@@ -84,9 +86,19 @@ module tb;
   int          ref_overflow = 0;
   int          got_miss = 0;
   int          got_overflow = 0;
+
+  // Learns wait in order, one read in every learn slot (cycle 0 mod 4 after
+  // reset) and written at the end of the next cycle. A learn whose pair or the
+  // whole table is cleared while it waits is lost.
+  typedef struct {
+    bit          pair;
+    logic [47:0] addr;
+    bit          lost;
+  } learn_t;
+
+  learn_t      learn_queue[$];
+  learn_t      learn_read;
   bit          learn_pend = 0;
-  bit          learn_pend_pair;
-  logic [47:0] learn_pend_addr;
   mode_e       mode_prev       [NUM_GMII];
   int          view_now;       // tick seen by the view register at the last edge
 
@@ -246,19 +258,19 @@ module tb;
         mode_prev[p] = mode[p];
       end
 
-      // Learn taken at the previous edge, decided on the states before this edge
+      // Learn read in the learn slot, decided on the states before this edge
       write = 0;
       target = -1;
-      if (learn_pend) begin
+      if (learn_pend && edges % Slots == 1) begin
         int set;
         int free;
-        set  = set_of(learn_pend_addr);
+        set  = set_of(learn_read.addr);
         free = -1;
         for (int w = Ways - 1; w >= 0; w--) begin
           int e;
           e = w * Sets + set;
-          if (table_ref[e].valid && table_ref[e].pair == learn_pend_pair &&
-              table_ref[e].addr == learn_pend_addr) begin
+          if (table_ref[e].valid && table_ref[e].pair == learn_read.pair &&
+              table_ref[e].addr == learn_read.addr) begin
             target = e;
           end
           if (!table_ref[e].valid) free = e;
@@ -275,9 +287,9 @@ module tb;
         if (acc.clear_all || (acc.clear_entry && acc.index == 7'(e))) begin
           table_ref[e].valid = 0;
         end else if (write && e == target) begin
-          table_ref[e].valid = !pair_clear[learn_pend_pair];
-          table_ref[e].pair = learn_pend_pair;
-          table_ref[e].addr = learn_pend_addr;
+          table_ref[e].valid = !learn_read.lost && !pair_clear[learn_read.pair];
+          table_ref[e].pair = learn_read.pair;
+          table_ref[e].addr = learn_read.addr;
           table_ref[e].stamp = now;
           table_ref[e].expired_at = -1;
         end else if (table_ref[e].valid && pair_clear[table_ref[e].pair]) begin
@@ -285,9 +297,21 @@ module tb;
         end
       end
 
-      learn_pend = learn_valid;
-      learn_pend_pair = learn_pair;
-      learn_pend_addr = learn_addr;
+      if (edges % Slots == 1) learn_pend = 0;
+      foreach (learn_queue[i]) begin
+        if (acc.clear_all || pair_clear[learn_queue[i].pair]) learn_queue[i].lost = 1;
+      end
+      if (edges % Slots == 0 && learn_queue.size() != 0) begin
+        learn_read = learn_queue.pop_front();
+        learn_pend = 1;
+      end
+      if (learn_valid) begin
+        learn_t item;
+        item.pair = learn_pair;
+        item.addr = learn_addr;
+        item.lost = acc.clear_all || pair_clear[learn_pair];
+        learn_queue.push_back(item);
+      end
       edges++;
 
       // Ageing by the tick that starts after this edge
@@ -335,7 +359,7 @@ module tb;
     in_valid = full_rate || $urandom_range(0, 9) != 0;
     in_rec = random_rec();
     out_ready = full_rate || $urandom_range(0, 3) != 0;
-    learn_valid = $urandom_range(0, 99) < learn_pct;
+    learn_valid = $urandom_range(0, 99) < learn_pct && learn_room();
     learn_pair = $urandom_range(0, 1);
     learn_addr = pool[$urandom_range(0, PoolSize-1)];
     acc.clear_all = $urandom_range(0, 9999) < clear_per_mille;
@@ -348,6 +372,11 @@ module tb;
     end
   endtask
 
+  // The forwarding unit never gives a learn while the queue is full.
+  function automatic bit learn_room();
+    return learn_queue.size() < LearnDepth - 1;
+  endfunction
+
   task automatic drain();
     in_valid = 0;
     out_ready = 1;
@@ -355,7 +384,7 @@ module tb;
     acc.clear_all = 0;
     acc.clear_pair = '0;
     acc.clear_entry = 0;
-    repeat (6) @(negedge clk);
+    repeat (LearnDepth * Slots + 2 * Slots) @(negedge clk);
   endtask
 
   // Every entry through the register view, against the reference.
@@ -453,7 +482,7 @@ module tb;
     walk_view("after random traffic");
     walk_port("after random traffic");
 
-    // Full rate: one record taken every cycle while the sink is ready
+    // Record rate: one record taken every four cycles while the sink is ready
     takes = 0;
     for (int i = 0; i < FullRateCycles; i++) begin
       drive_random(10, 0, 1);
@@ -462,12 +491,12 @@ module tb;
       @(negedge clk);
     end
     drain();
-    if (takes != FullRateCycles) begin
-      fail($sformatf("full rate: %0d records taken in %0d cycles", takes, FullRateCycles));
+    if (takes != FullRateCycles / Slots) begin
+      fail($sformatf("record rate: %0d records taken in %0d cycles", takes, FullRateCycles));
     end else begin
       passed++;
     end
-    $display("full rate: %0d records in %0d cycles", takes, FullRateCycles);
+    $display("record rate: %0d records in %0d cycles", takes, FullRateCycles);
 
     // Register clears
     for (int i = 0; i < 8; i++) begin
@@ -512,6 +541,8 @@ module tb;
     drain();
     acc.forget = 16'd3;
     for (int i = 0; i < 40; i++) begin
+      learn_valid = 0;
+      while (!learn_room()) @(negedge clk);
       learn_valid = 1;
       learn_pair = i[0];
       learn_addr = pool[PoolSize - 1 - i];
