@@ -16,6 +16,7 @@ module rsp_mac_ts
 );
 
   localparam int HalfW = RES_W / 2;
+  localparam int SecHalfW = SEC_W / 2;
   localparam int NsSumW = NS_W + 2;
   localparam logic signed [NsSumW-1:0] NsPerSec = NsSumW'(1_000_000_000);
 
@@ -87,12 +88,16 @@ module rsp_mac_ts
   end
 
   // LOW HALF AND NANOSECOND SUM
+  // The seconds one up and one down are formed here and in the next stage, a
+  // half at a time, so the output only selects among them.
   logic                     valid_1;
   logic        [   HalfW:0] res_low_1;
   logic        [ HalfW-1:0] res_high_1;
   logic        [ HalfW-1:0] offset_high_1;
   logic signed [NsSumW-1:0] ns_sum_1;
   logic        [ SEC_W-1:0] sec_1;
+  logic        [SecHalfW:0] sec_low_up_1;  // carry on top
+  logic        [SecHalfW:0] sec_low_down_1;  // borrow on top
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,11 +108,13 @@ module rsp_mac_ts
   end
 
   always_ff @(posedge clk) begin
-    res_low_1     <= {1'b0, sample.res[HalfW-1:0]} + {1'b0, offset[HalfW-1:0]};
-    res_high_1    <= sample.res[RES_W-1:HalfW];
-    offset_high_1 <= offset[RES_W-1:HalfW];
-    ns_sum_1      <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns);
-    sec_1         <= sample.ptp.sec;
+    res_low_1      <= {1'b0, sample.res[HalfW-1:0]} + {1'b0, offset[HalfW-1:0]};
+    res_high_1     <= sample.res[RES_W-1:HalfW];
+    offset_high_1  <= offset[RES_W-1:HalfW];
+    ns_sum_1       <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns);
+    sec_1          <= sample.ptp.sec;
+    sec_low_up_1   <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} + 1'b1;
+    sec_low_down_1 <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} - 1'b1;
   end
 
   // HIGH HALF AND SECOND WRAP
@@ -116,6 +123,8 @@ module rsp_mac_ts
   logic      [ NS_W-1:0] ns_2;
   sec_step_e             sec_step_2;
   logic      [SEC_W-1:0] sec_2;
+  logic      [SEC_W-1:0] sec_up_2;
+  logic      [SEC_W-1:0] sec_down_2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,6 +137,14 @@ module rsp_mac_ts
   always_ff @(posedge clk) begin
     res_2 <= {res_high_1 + offset_high_1 + HalfW'(res_low_1[HalfW]), res_low_1[HalfW-1:0]};
     sec_2 <= sec_1;
+    sec_up_2 <= {
+      sec_1[SEC_W-1:SecHalfW] + (SEC_W - SecHalfW)'(sec_low_up_1[SecHalfW]),
+      sec_low_up_1[SecHalfW-1:0]
+    };
+    sec_down_2 <= {
+      sec_1[SEC_W-1:SecHalfW] - (SEC_W - SecHalfW)'(sec_low_down_1[SecHalfW]),
+      sec_low_down_1[SecHalfW-1:0]
+    };
     if (ns_sum_1 < 0) begin
       ns_2       <= NS_W'(ns_sum_1 + NsPerSec);
       sec_step_2 <= SEC_DOWN;
@@ -153,8 +170,8 @@ module rsp_mac_ts
     ts.res    <= res_2;
     ts.ptp.ns <= ns_2;
     case (sec_step_2)
-      SEC_UP:   ts.ptp.sec <= sec_2 + 1'b1;
-      SEC_DOWN: ts.ptp.sec <= sec_2 - 1'b1;
+      SEC_UP:   ts.ptp.sec <= sec_up_2;
+      SEC_DOWN: ts.ptp.sec <= sec_down_2;
       default:  ts.ptp.sec <= sec_2;
     endcase
   end
