@@ -100,7 +100,6 @@ module rsp_bufmgr_rd
   logic                      take_frame;
   logic                      take_discard;
   logic                      act_in_ready;
-  logic                      act_out_valid;
   logic      [          1:0] act_count;
   logic                      out_in_ready;
   logic      [OutCountW-1:0] out_count;
@@ -341,25 +340,46 @@ module rsp_bufmgr_rd
 
   assign out_pop = out_valid && out_ready;
 
-  rsp_sync_fifo #(
-      .WIDTH($bits(action_t)),
-      .DEPTH(2)
-  ) u_act (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (take_frame),
-      .in_ready (act_in_ready),
-      .in_data  (deq_entry.action),
-      .out_valid(act_out_valid),
-      .out_ready(out_pop && out_word.sof),
-      .out_data (out_act),
-      .count    (act_count)
-  );
+  // ACTION FIFO
+  // Two actions, the older always in act_head, so the tagger's plan starts
+  // from a register and not from a read pointer.
+  action_t act_head;
+  action_t act_next;
+  logic    act_push;
+  logic    act_pop;
+
+  assign act_in_ready = act_count != 2'd2;
+  assign act_push     = take_frame && act_in_ready;
+  assign act_pop      = out_pop && out_word.sof && act_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_count <= '0;
+    end else begin
+      act_count <= act_count + 2'(act_push) - 2'(act_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (act_pop) begin
+      if (act_count == 2'd2) begin
+        act_head <= act_next;
+      end else if (act_push) begin
+        act_head <= deq_entry.action;
+      end
+    end else if (act_push && act_count == '0) begin
+      act_head <= deq_entry.action;
+    end
+    if (act_push && (act_count == 2'd1) != act_pop) begin
+      act_next <= deq_entry.action;
+    end
+  end
+
+  assign out_act = act_head;
 
   /* verilator lint_off UNUSEDSIGNAL */  // FIFO levels and the queue's own fields of the entry
   logic unused_flags;
-  assign unused_flags = ^{out_in_ready, act_out_valid, act_count, deq_entry.egress,
-                          deq_entry.qclass, deq_entry.prio};
+  assign unused_flags = ^{out_in_ready, deq_entry.egress, deq_entry.qclass, deq_entry.prio};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

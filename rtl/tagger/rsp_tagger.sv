@@ -57,33 +57,121 @@ module rsp_tagger
   logic plan_load;
   logic fast_asis;
   pos_t in_len;
-  pos_t len_less_tag;
-  pos_t plan_body_end;
-  pos_t plan_pad_min;
-  pos_t plan_pad_end;
-  pos_t plan_out_len;
 
   assign in_len = {1'b0, in_i.act.len};
-  assign len_less_tag = (in_len > pos_t'(HSR_TAG_BYTES)) ? in_len - pos_t'(HSR_TAG_BYTES) : '0;
   assign fast_asis = (in_i.act.fmt == FMT_ASIS) &&
       ((in_i.act.len == '0) || (in_len >= pos_t'(MinFrame)));
 
-  always_comb begin
-    unique case (in_i.act.fmt)
-      FMT_TAG_ADD: plan_body_end = in_len + pos_t'(HSR_TAG_BYTES);
-      FMT_TAG_DEL, FMT_RCT_DEL, FMT_TAG2RCT: plan_body_end = len_less_tag;
-      default: plan_body_end = in_len;
-    endcase
-  end
+  // PLAN LENGTHS
+  // Every output length is one of five, each formed from act.len by one add,
+  // and the format with two compares picks it. This keeps the compare, pad
+  // and trailer steps from following each other in one cycle.
+  typedef enum logic [2:0] {
+    LEN_PLUS_TAG,   // L + 6
+    LEN_LESS_TAG,   // L - 6
+    LEN_SAME,       // L
+    LEN_MIN,        // 60
+    LEN_MIN_TAGGED  // 66
+  } len_pick_e;
+
+  logic             at_min;  // L >= 60
+  logic             at_min_tagged;  // L >= 66
+  len_pick_e        out_pick;
+  len_pick_e        pad_pick;
+  pos_t             len_plus_tag;
+  pos_t             len_less_tag;  // 0 below six bytes
+  pos_t             plan_body_end;
+  pos_t             plan_pad_end;
+  pos_t             plan_out_len;
+  logic      [11:0] plan_lsdu_plain;
+  logic      [11:0] plan_lsdu_vlan;
+  out_word_t        plan_last_word;
+
+  assign at_min = in_len >= pos_t'(MinFrame);
+  assign at_min_tagged = in_len >= pos_t'(MinTagged);
+  assign len_plus_tag = in_len + pos_t'(HSR_TAG_BYTES);
+  assign len_less_tag = (in_len > pos_t'(HSR_TAG_BYTES)) ? in_len - pos_t'(HSR_TAG_BYTES) : '0;
 
   // A frame that gets a tag or trailer is padded to the minimum size
   // without it, so a receiver that removes the tag or trailer still sees a
   // minimum-size frame.
-  assign plan_pad_min = ((in_i.act.fmt == FMT_TAG_ADD) || (in_i.act.fmt == FMT_RCT2TAG)) ?
-      pos_t'(MinTagged) : pos_t'(MinFrame);
-  assign plan_pad_end = (plan_body_end < plan_pad_min) ? plan_pad_min : plan_body_end;
-  assign plan_out_len = ((in_i.act.fmt == FMT_RCT_ADD) || (in_i.act.fmt == FMT_TAG2RCT)) ?
-      plan_pad_end + pos_t'(PRP_RCT_BYTES) : plan_pad_end;
+  always_comb begin
+    plan_body_end = in_len;
+    out_pick = at_min ? LEN_SAME : LEN_MIN;
+    pad_pick = out_pick;
+    unique case (in_i.act.fmt)
+      FMT_TAG_ADD: begin
+        plan_body_end = len_plus_tag;
+        out_pick = at_min ? LEN_PLUS_TAG : LEN_MIN_TAGGED;
+        pad_pick = out_pick;
+      end
+      FMT_TAG_DEL, FMT_RCT_DEL: begin
+        plan_body_end = len_less_tag;
+        out_pick = at_min_tagged ? LEN_LESS_TAG : LEN_MIN;
+        pad_pick = out_pick;
+      end
+      FMT_TAG2RCT: begin
+        plan_body_end = len_less_tag;
+        out_pick = at_min_tagged ? LEN_SAME : LEN_MIN_TAGGED;
+        pad_pick = at_min_tagged ? LEN_LESS_TAG : LEN_MIN;
+      end
+      FMT_RCT_ADD: begin
+        out_pick = at_min ? LEN_PLUS_TAG : LEN_MIN_TAGGED;
+        pad_pick = at_min ? LEN_SAME : LEN_MIN;
+      end
+      FMT_RCT2TAG: begin
+        out_pick = at_min_tagged ? LEN_SAME : LEN_MIN_TAGGED;
+        pad_pick = out_pick;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
+    unique case (pad_pick)
+      LEN_PLUS_TAG: plan_pad_end = len_plus_tag;
+      LEN_LESS_TAG: plan_pad_end = in_len - pos_t'(HSR_TAG_BYTES);
+      LEN_SAME: plan_pad_end = in_len;
+      LEN_MIN: plan_pad_end = pos_t'(MinFrame);
+      default: plan_pad_end = pos_t'(MinTagged);
+    endcase
+  end
+
+  always_comb begin
+    unique case (out_pick)
+      LEN_PLUS_TAG: begin
+        plan_out_len    = len_plus_tag;
+        plan_lsdu_plain = 12'(in_len + pos_t'(HSR_TAG_BYTES) - pos_t'(14));
+        plan_lsdu_vlan  = 12'(in_len + pos_t'(HSR_TAG_BYTES) - pos_t'(18));
+        plan_last_word  = out_word_t'((in_len + pos_t'(HSR_TAG_BYTES - 1)) >> 3);
+      end
+      LEN_LESS_TAG: begin
+        plan_out_len    = in_len - pos_t'(HSR_TAG_BYTES);
+        plan_lsdu_plain = 12'(in_len - pos_t'(HSR_TAG_BYTES + 14));
+        plan_lsdu_vlan  = 12'(in_len - pos_t'(HSR_TAG_BYTES + 18));
+        plan_last_word  = out_word_t'((in_len - pos_t'(HSR_TAG_BYTES + 1)) >> 3);
+      end
+      LEN_SAME: begin
+        plan_out_len    = in_len;
+        plan_lsdu_plain = 12'(in_len - pos_t'(14));
+        plan_lsdu_vlan  = 12'(in_len - pos_t'(18));
+        plan_last_word  = out_word_t'((in_len - 1'b1) >> 3);
+      end
+      LEN_MIN: begin
+        plan_out_len    = pos_t'(MinFrame);
+        plan_lsdu_plain = 12'(MinFrame - 14);
+        plan_lsdu_vlan  = 12'(MinFrame - 18);
+        plan_last_word  = out_word_t'((MinFrame - 1) >> 3);
+      end
+      default: begin
+        plan_out_len    = pos_t'(MinTagged);
+        plan_lsdu_plain = 12'(MinTagged - 14);
+        plan_lsdu_vlan  = 12'(MinTagged - 18);
+        plan_last_word  = out_word_t'((MinTagged - 1) >> 3);
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (plan_load) begin
@@ -95,9 +183,9 @@ module rsp_tagger
       body_end    <= plan_body_end;
       pad_end     <= plan_pad_end;
       out_len     <= plan_out_len;
-      lsdu_plain  <= 12'(plan_out_len - pos_t'(14));
-      lsdu_vlan   <= 12'(plan_out_len - pos_t'(18));
-      last_word   <= out_word_t'((plan_out_len - 1'b1) >> 3);
+      lsdu_plain  <= plan_lsdu_plain;
+      lsdu_vlan   <= plan_lsdu_vlan;
+      last_word   <= plan_last_word;
       last_bytes  <= plan_out_len[LAST_W-1:0];
       unique case (in_i.act.fmt)
         FMT_TAG_ADD, FMT_RCT2TAG: begin
