@@ -81,18 +81,18 @@ module rsp_csr_proxy
   assign proxy.index  = index;
 
   // COUNTERS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      miss_count     <= '0;
-      overflow_count <= '0;
-    end else begin
-      if (proxy.learn_miss) begin
-        miss_count <= miss_count + 1'b1;
-      end
-      if (proxy.overflow) begin
-        overflow_count <= overflow_count + 1'b1;
-      end
-    end
-  end
+  rsp_event_counter u_miss_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .event_in(proxy.learn_miss),
+      .value   (miss_count)
+  );
+
+  rsp_event_counter u_overflow_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .event_in(proxy.overflow),
+      .value   (overflow_count)
+  );
 
 endmodule
