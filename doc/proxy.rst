@@ -106,7 +106,7 @@ Checks and test
 
 ``rsp_fwd_proxy_chk`` asserts that a held output record is stable, that a record is taken in every slot 0 while the output is taken, that end records carry no hit, that no address and pair is valid in two ways, that every valid entry sits in the set of its address, that a clear leaves no valid entry of its pair in the next cycle, that every overflow is also a learn miss, that no learn arrives while the queue is full, and that the tick that runs ahead is never more than one tick ahead. The checker keeps its own copy of the addresses from the write port, since the table holds them in RAM.
 
-The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own table, written from the rules of the interface specification and the slot order above, with its own hash, and runs the table with a tick of 2^6 cycles. It drives random header and end records with random backpressure, learns from a pool of addresses of which two thirds fall into five sets so that those sets overflow, and mixes in pair, entry and full clears and mode changes on random ports. Learns are given only while its model of the queue holds fewer than three, so the queue is taken to its bound. Every output record is compared with its input, and both hit bits are compared exactly unless the reference table changed for that address while the record was in the pipeline. It then checks the record rate (750 records in 3,000 cycles), walks every entry through the register view after each kind of clear and after a mode change of port 5, and ages 40 entries with a forget time of three ticks while one address is refreshed. After each of those walks it reads every entry through the supervision walk port as well, one index per cycle. Lookups within one scrubber round of an expiry are not compared. The learn miss and overflow events are compared with the reference counts at the end.
+The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own table, written from the rules of the interface specification and the slot order above, with its own hash, and runs the table with a tick of 2^6 cycles. It drives random header and end records with random backpressure, learns from a pool of addresses of which two thirds fall into five sets so that those sets overflow, and mixes in pair, entry and full clears and mode changes on random ports. Learns are given only while its model of the queue holds fewer than three, so the queue is taken to its bound. Every output record is compared with its input, and both hit bits are compared exactly unless the reference table changed for that address while the record was in the pipeline. It then checks the record rate (750 records in 3,000 cycles), walks every entry through the register view after each kind of clear and after a mode change of port 5, and ages 40 entries with a forget time of three ticks while one address is refreshed. After each of those walks it reads every entry through the supervision walk port as well, one index per cycle. A directed part learns two addresses for pair 0 and looks up a unicast between them on port 4 (both hits), on port 5 (no hit) and on port 4 after a clear of pair 0 (no hit). Lookups within one scrubber round of an expiry are not compared. The learn miss and overflow events are compared with the reference counts at the end.
 
 .. list-table::
    :header-rows: 1
@@ -114,4 +114,4 @@ The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own 
    * - Run
      - Result
    * - unit test, the simulator
-     - 15,178 checks passed, 0 failed (8,824 exact lookups in the random part, 5,289 learn misses, 4,260 overflows, 1,536 view and walk reads)
+     - 15,187 checks passed, 0 failed (8,824 exact lookups in the random part, 5,291 learn misses, 4,260 overflows, 1,536 view and walk reads, 3 directed interlink lookups)

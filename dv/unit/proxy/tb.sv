@@ -435,6 +435,65 @@ module tb;
     $display("%s: %0d entries walked, %0d wrong", phase, Entries, mismatches);
   endtask
 
+  // One header record through the pipeline with the sink always ready
+  task automatic lookup_one(input rec_t rec, output rec_t got);
+    bit taken;
+    in_rec = rec;
+    in_valid = 1;
+    out_ready = 1;
+    do begin
+      #0.5;
+      taken = in_ready;
+      @(negedge clk);
+    end while (!taken);
+    in_valid = 0;
+    while (!out_valid) @(negedge clk);
+    got = out_rec;
+    @(negedge clk);
+  endtask
+
+  // Interlink records look up the pair of their interlink, port 4 for pair 0 and 5 for pair 1
+  task automatic directed_interlink();
+    logic [47:0] node_a;
+    logic [47:0] node_b;
+    node_a = 48'h0015_4E00_0A21;
+    node_b = 48'h0015_4E00_0A22;
+    for (int i = 0; i < 2; i++) begin
+      while (!learn_room()) @(negedge clk);
+      learn_valid = 1;
+      learn_pair = 0;
+      learn_addr = i == 0 ? node_a : node_b;
+      @(negedge clk);
+      learn_valid = 0;
+    end
+    drain();
+    for (int step = 0; step < 3; step++) begin
+      rec_t rec;
+      rec_t got;
+      bit want;
+      if (step == 2) begin
+        acc.clear_pair = 2'b01;
+        @(negedge clk);
+        acc.clear_pair = '0;
+        @(negedge clk);
+      end
+      rec = random_rec();
+      rec.last = 0;
+      rec.hdr.port = port_t'(step == 1 ? 5 : 4);
+      rec.hdr.src = node_a;
+      rec.hdr.dst = node_b;
+      want = step == 0;
+      lookup_one(rec, got);
+      if (got.proxy_src !== want || got.proxy_dst !== want) begin
+        fail($sformatf("interlink record on port %0d step %0d: hits %0b %0b, want %0b", rec.hdr.port,
+                       step, got.proxy_src, got.proxy_dst, want));
+      end else begin
+        passed++;
+      end
+    end
+    $display("interlink lookups: 3 directed records checked");
+  endtask
+
   function automatic int live_count();
     int count;
     count = 0;
@@ -571,6 +630,9 @@ module tb;
     walk_view("after ageing");
     walk_port("after ageing");
     if (live_count() != 1) fail($sformatf("%0d entries outlived ageing, want 1", live_count()));
+
+    // Unicast between two proxy nodes of pair 0 seen on the interlinks, then after a pair clear
+    directed_interlink();
 
     // Counters
     if (got_miss != ref_miss || got_overflow != ref_overflow) begin
