@@ -241,7 +241,7 @@ PRP node mode
   A LAN port decides every frame at its end, and an errored frame reaches nobody. A good non-PTP frame with a valid trailer, for the node address or a group, goes through the duplicate table keyed by its source and trailer number with the host as the only candidate, so the first copy reaches the host without its trailer. Two copies that end within the race window may be served in either order, so either may be the one delivered, but exactly one is. Every other frame for the node or a group reaches the host once per copy received, a valid trailer removed, PTP frames only with ``PTP_TO_HOST``. Other unicasts reach nobody, and no LAN frame reaches a GMII port. ``WRONG_LAN`` counts every good frame whose valid trailer names the other LAN, and ``UNIQUE`` and ``DUPLICATE`` follow the rule of the interface specification with the host as the only port that matters. A host frame for the pair leaves both LAN ports padded to 60 bytes with a trailer of the port's LAN and the node's next number, and registers that key on both LAN ports. A PTP host frame leaves both ports padded but otherwise unchanged, is not registered, and still takes a number, because the interface specification advances the counter for every redundant host frame (section Forwarding in HSR node mode). The LAN of each port is kept in the model's set and taken at the frame's header time.
 
 RedBox pairs
-  Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
+  Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end, and a unicast to a proxy node of the pair found at its header stays off the ring. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
 
 QuadBox
   The QuadBox rules sit in ``rsp_model_quadbox`` (``dv/tb/rsp_model_quadbox.svh``, one per node), which the node model calls for every tagged ring frame of a QuadBox that is not the node's own. Untagged frames, own frames and host frames follow the HSR node rules. The four ring ports share one table entry per key. A group frame or a unicast for another node goes to the other port of its ring and to both ports of the other ring, with the tag as received, while each of those ports is enabled and the other pair is in QuadBox mode. With ``CUT_THROUGH`` set all of them are granted at the header, otherwise at the good end. Sync and Announce follow the same path unless they are for the node address, and never mark their arrival port. A two-step Sync is released by the step converter model to the same ports. A header grant races with every other copy of the key whose header falls within 400 ns on another ring port, and an end-time decision races with every copy that ends within 400 ns, because every ring port of a QuadBox is a destination of the other three. A frame counts ``UNIQUE`` when a copy was granted to the host or to the other ring, and ``DUPLICATE`` when none was. A commit that changes QuadBox membership clears the model's table, as the epoch change does in the switch.
@@ -742,6 +742,10 @@ These tests put pairs in HSR-SAN and HSR-PRP RedBox mode and check every port of
      - 1
      - Five sources of one set on the interlink of pair 0 fill the four ways, and the fifth counts in ``PROXY_OVERFLOW`` and is not a proxy node for the ring ports. ``CLEAR_ENTRY`` and ``CLEAR_PAIR1`` remove what they name, and a new source takes the freed way. With ``PROXY_FORGET`` = 2 an entry is still used half a tick after its last learn and is gone two ticks later, after which its ring frames pass. Every register read is compared with the model at its time.
      - Proxy node table
+   * - ``redbox_link_proxy``
+     - 1
+     - Both pairs are HSR-SAN RedBoxes, and two SAN nodes are learned on pair 0. A unicast from one to the other on the interlink leaves no ring port. A unicast from the same node to an outside node leaves ports 0 and 1 once each, and the same unicast on the interlink of pair 1, which never learned the destination, leaves ports 2 and 3. After ``CLEAR_PAIR0`` the first unicast enters ring 0. Every port against the model, ``OWN``, ``UNIQUE``, ``DUPLICATE`` and all proxy entries as well.
+     - Proxy node table, interlink unicast between proxy nodes
 
 Assumptions
 ~~~~~~~~~~~

@@ -753,10 +753,10 @@ class rsp_model_node;
   endfunction
 
   // INTERLINK FRAMES
-  // A good frame from the interlink of a RedBox. Its source is learned as a proxy node. A data
-  // frame with a PRP trailer keeps the trailer's sequence number and is discarded as a duplicate
-  // like a ring frame. Every other frame takes the node's next sequence number and is registered
-  // like a host frame.
+  // A good frame from the interlink of a RedBox. Its source is learned as a proxy node, and a
+  // unicast to another proxy node of the pair stays off the ring. A data frame with a PRP trailer
+  // keeps the trailer's sequence number and is discarded as a duplicate like a ring frame. Every
+  // other frame takes the node's next sequence number and is registered like a host frame.
   function void interlink_frame(rsp_model_rx rx);
     int pair = pair_of(rx.port);
     rsp_model_frame frame = rx.frame;
@@ -764,6 +764,9 @@ class rsp_model_node;
     bit to_host = for_node || frame.is_group();
     bit to_ring = !for_node;
     bit keep_number = rx.mode == rsp_pkg::MODE_HSR_PRP && frame.has_prp() && !frame.is_ptp();
+    // A unicast to another proxy node of the pair stays on the interlink's own network. The
+    // lookup sees the table at the header, before this frame's own source is learned.
+    if (!frame.is_group() && proxied(pair, frame.dst(), rx.hdr_time)) to_ring = 1'b0;
     if (redbox(pair)) learn(pair, frame.src(), rx.end_time);
     if (frame.has_hsr()) return;
     if (frame.is_ptp()) begin

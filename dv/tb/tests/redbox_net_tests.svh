@@ -672,3 +672,65 @@ task automatic test_redbox_proxy_table();
   redbox_check_own(0);
   redbox_check_unique(0, 7'h3F);
 endtask
+
+// REDBOX_LINK_PROXY
+// Two proxy nodes of pair 0 send each other a unicast on the interlink, which stays off the ring.
+// A unicast from one of them to a node outside, and the same unicast on the interlink of pair 1,
+// whose table never learned the destination, go into the ring, and so does the first unicast once
+// pair 0's entries are removed.
+task automatic test_redbox_link_proxy();
+  bit [47:0] node_a = SAN_BASE + 48'h21;
+  bit [47:0] node_b = SAN_BASE + 48'h22;
+  bit [47:0] outside = RING_FOREIGN_BASE + 48'h7;
+  rsp_model_pkg::rsp_model_frame to_peer;
+  rsp_model_pkg::rsp_model_frame to_outside;
+  rsp_model_pkg::rsp_model_frame to_peer_pair1;
+  rsp_model_pkg::rsp_model_frame after_clear;
+  int found;
+
+  ring_start(1);
+  redbox_set(0, 0, MODE_HSR_SAN);
+  redbox_set(0, 1, MODE_HSR_SAN);
+
+  // Both nodes learned from their group frames
+  ring_phy_send(0, NUM_RING, ring_data_frame(RING_GROUP, node_a, 80), 40);
+  ring_phy_send(0, NUM_RING, ring_data_frame(RING_GROUP, node_b, 80), 40);
+  ring_drain(5us);
+  redbox_find_proxy(0, 0, node_b, found);
+  rsp_tb_env::check(found >= 0, "the second proxy node was not learned");
+
+  // Node to node on the interlink, and node to outside
+  to_peer = ring_data_frame(node_b, node_a, 90);
+  to_outside = ring_data_frame(outside, node_a, 91);
+  ring_phy_send(0, NUM_RING, to_peer, 40);
+  ring_phy_send(0, NUM_RING, to_outside, 40);
+  to_peer_pair1 = ring_data_frame(node_b, node_a, 92);
+  ring_phy_send(0, NUM_RING + 1, to_peer_pair1, 40);
+  ring_drain(5us);
+  for (int port = 0; port < NUM_RING; port++) begin
+    int in_pair0 = port < 2;
+    rsp_tb_env::check(redbox_count(0, port, node_a, to_peer.data) == 0, $sformatf(
+                      "port %0d sent a unicast between two proxy nodes of pair 0", port));
+    rsp_tb_env::check(redbox_count(0, port, node_a, to_outside.data) == in_pair0, $sformatf(
+                      "port %0d sent the unicast to an outside node %0d times, expected %0d",
+                      port, redbox_count(0, port, node_a, to_outside.data), in_pair0));
+    rsp_tb_env::check(redbox_count(0, port, node_a, to_peer_pair1.data) == !in_pair0, $sformatf(
+                      "port %0d sent pair 1's unicast %0d times, expected %0d", port,
+                      redbox_count(0, port, node_a, to_peer_pair1.data), !in_pair0));
+  end
+
+  // Without the entries of pair 0 the same unicast enters the ring
+  redbox_proxy_clear(0, 4'(PROXY_CLEAR_PAIR0));
+  after_clear = ring_data_frame(node_b, node_a, 93);
+  ring_phy_send(0, NUM_RING, after_clear, 40);
+  ring_drain(5us);
+  for (int port = 0; port < 2; port++) begin
+    rsp_tb_env::check(redbox_count(0, port, node_a, after_clear.data) == 1, $sformatf(
+                      "port %0d did not send the unicast once after CLEAR_PAIR0", port));
+  end
+
+  ring_check();
+  redbox_read_proxy(0);
+  redbox_check_own(0);
+  redbox_check_unique(0, 7'h3F);
+endtask
