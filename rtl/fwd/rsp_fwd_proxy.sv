@@ -1,4 +1,4 @@
-// Proxy node table: 32 sets of four ways behind the RAM wrapper, with its lookup pipeline on the record path.
+// Proxy node table: 32 sets of four ways in RAM, with its lookup pipeline on the record path.
 module rsp_fwd_proxy
   import rsp_pkg::*;
   import rsp_fwd_pkg::*;
@@ -463,13 +463,8 @@ module rsp_fwd_proxy
 
   // REGISTER VIEW
   // A copy of every entry's address and stamp, read at PROXY_INDEX each cycle.
-  typedef struct packed {
-    logic [47:0] addr;
-    age_t        stamp;
-  } view_word_t;
-
-  view_word_t  view_word;
-  view_word_t  view_wr_data;
+  way_word_t   view_word;
+  way_word_t   view_wr_data;
   logic        view_valid;
   logic        view_pair;
   age_t        view_now;
@@ -479,7 +474,7 @@ module rsp_fwd_proxy
 
   rsp_ram_1r1w #(
       .DEPTH(Entries),
-      .WIDTH($bits(view_word_t))
+      .WIDTH($bits(way_word_t))
   ) u_view (
       .clk    (clk),
       .wr_en  (learn_write),
