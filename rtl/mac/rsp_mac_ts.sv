@@ -16,6 +16,7 @@ module rsp_mac_ts
 );
 
   localparam int HalfW = RES_W / 2;
+  localparam int QuarterW = HalfW / 2;
   localparam int SecHalfW = SEC_W / 2;
   localparam int NsSumW = NS_W + 2;
   localparam logic signed [NsSumW-1:0] NsPerSec = NsSumW'(1_000_000_000);
@@ -30,36 +31,51 @@ module rsp_mac_ts
   // Receive times are moved back by the event delay and the latency, transmit
   // times forward to the SFD. The nanosecond offset gets half a nanosecond
   // more before rounding, because the PTP nanoseconds are truncated. The
-  // latency is static, so its add is spread over three registered steps: the
-  // input, the low half with its carry, then the high half, which only adds
-  // the sign and the carry to a constant.
+  // latency is static, so its add is spread over four registered steps: the
+  // input, the low quarter with its carry, the second quarter, then the high
+  // half, which only adds the sign and the carry to a constant.
   localparam logic [RES_W-1:0] OffsetBase = TRANSMIT ?
       RES_W'(SFD_AFTER_START - TX_EVENT_DELAY) : RES_W'(-RX_EVENT_DELAY);
 
-  logic        [     31:0] latency_q;
-  logic        [  HalfW:0] offset_low;  // low half, carry or borrow on top
-  logic                    latency_neg;
-  logic signed [RES_W-1:0] offset;
-  logic signed [ NS_W-1:0] offset_ns;
+  logic        [        31:0] latency_q;
+  logic        [  QuarterW:0] offset_quarter;  // low quarter, carry or borrow on top
+  logic        [QuarterW-1:0] latency_upper;  // second quarter of the latency, a step late
+  logic        [     HalfW:0] offset_low;  // low half, carry or borrow on top
+  logic                       latency_neg;
+  logic signed [   RES_W-1:0] offset;
+  logic signed [    NS_W-1:0] offset_ns;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      latency_q   <= '0;
-      offset_low  <= '0;
-      latency_neg <= 1'b0;
-      offset      <= '0;
-      offset_ns   <= '0;
+      latency_q      <= '0;
+      offset_quarter <= '0;
+      latency_upper  <= '0;
+      offset_low     <= '0;
+      latency_neg    <= 1'b0;
+      offset         <= '0;
+      offset_ns      <= '0;
     end else begin
-      latency_q   <= latency;
-      latency_neg <= latency_q[31];
+      latency_q <= latency;
+      latency_upper <= latency_q[HalfW-1:QuarterW];
+      latency_neg <= latency_upper[QuarterW-1];
       if (TRANSMIT) begin
-        offset_low <= {1'b0, OffsetBase[HalfW-1:0]} + {1'b0, latency_q};
+        offset_quarter <= {1'b0, OffsetBase[QuarterW-1:0]} + {1'b0, latency_q[QuarterW-1:0]};
+        offset_low <= {
+          {1'b0, OffsetBase[HalfW-1:QuarterW]} + {1'b0, latency_upper}
+              + (QuarterW + 1)'(offset_quarter[QuarterW]),
+          offset_quarter[QuarterW-1:0]
+        };
         offset <= {
           OffsetBase[RES_W-1:HalfW] - HalfW'(latency_neg) + HalfW'(offset_low[HalfW]),
           offset_low[HalfW-1:0]
         };
       end else begin
-        offset_low <= {1'b0, OffsetBase[HalfW-1:0]} - {1'b0, latency_q};
+        offset_quarter <= {1'b0, OffsetBase[QuarterW-1:0]} - {1'b0, latency_q[QuarterW-1:0]};
+        offset_low <= {
+          {1'b0, OffsetBase[HalfW-1:QuarterW]} - {1'b0, latency_upper}
+              - (QuarterW + 1)'(offset_quarter[QuarterW]),
+          offset_quarter[QuarterW-1:0]
+        };
         offset <= {
           OffsetBase[RES_W-1:HalfW] + HalfW'(latency_neg) - HalfW'(offset_low[HalfW]),
           offset_low[HalfW-1:0]
@@ -88,16 +104,18 @@ module rsp_mac_ts
   end
 
   // LOW HALF AND NANOSECOND SUM
-  // The seconds one up and one down are formed here and in the next stage, a
-  // half at a time, so the output only selects among them.
-  logic                     valid_1;
-  logic        [   HalfW:0] res_low_1;
-  logic        [ HalfW-1:0] res_high_1;
-  logic        [ HalfW-1:0] offset_high_1;
-  logic signed [NsSumW-1:0] ns_sum_1;
-  logic        [ SEC_W-1:0] sec_1;
-  logic        [SecHalfW:0] sec_low_up_1;  // carry on top
-  logic        [SecHalfW:0] sec_low_down_1;  // borrow on top
+  // Both halves of the seconds one up and one down are formed here, and the
+  // next stage picks each high half by the carry of its low half.
+  logic                             valid_1;
+  logic        [           HalfW:0] res_low_1;
+  logic        [         HalfW-1:0] res_high_1;
+  logic        [         HalfW-1:0] offset_high_1;
+  logic signed [        NsSumW-1:0] ns_sum_1;
+  logic        [         SEC_W-1:0] sec_1;
+  logic        [        SecHalfW:0] sec_low_up_1;  // carry on top
+  logic        [        SecHalfW:0] sec_low_down_1;  // borrow on top
+  logic        [SEC_W-SecHalfW-1:0] sec_high_up_1;
+  logic        [SEC_W-SecHalfW-1:0] sec_high_down_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,13 +126,15 @@ module rsp_mac_ts
   end
 
   always_ff @(posedge clk) begin
-    res_low_1      <= {1'b0, sample.res[HalfW-1:0]} + {1'b0, offset[HalfW-1:0]};
-    res_high_1     <= sample.res[RES_W-1:HalfW];
-    offset_high_1  <= offset[RES_W-1:HalfW];
-    ns_sum_1       <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns);
-    sec_1          <= sample.ptp.sec;
-    sec_low_up_1   <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} + 1'b1;
-    sec_low_down_1 <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} - 1'b1;
+    res_low_1       <= {1'b0, sample.res[HalfW-1:0]} + {1'b0, offset[HalfW-1:0]};
+    res_high_1      <= sample.res[RES_W-1:HalfW];
+    offset_high_1   <= offset[RES_W-1:HalfW];
+    ns_sum_1        <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns);
+    sec_1           <= sample.ptp.sec;
+    sec_low_up_1    <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} + 1'b1;
+    sec_low_down_1  <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} - 1'b1;
+    sec_high_up_1   <= sample.ptp.sec[SEC_W-1:SecHalfW] + 1'b1;
+    sec_high_down_1 <= sample.ptp.sec[SEC_W-1:SecHalfW] - 1'b1;
   end
 
   // HIGH HALF AND SECOND WRAP
@@ -138,11 +158,10 @@ module rsp_mac_ts
     res_2 <= {res_high_1 + offset_high_1 + HalfW'(res_low_1[HalfW]), res_low_1[HalfW-1:0]};
     sec_2 <= sec_1;
     sec_up_2 <= {
-      sec_1[SEC_W-1:SecHalfW] + (SEC_W - SecHalfW)'(sec_low_up_1[SecHalfW]),
-      sec_low_up_1[SecHalfW-1:0]
+      sec_low_up_1[SecHalfW] ? sec_high_up_1 : sec_1[SEC_W-1:SecHalfW], sec_low_up_1[SecHalfW-1:0]
     };
     sec_down_2 <= {
-      sec_1[SEC_W-1:SecHalfW] - (SEC_W - SecHalfW)'(sec_low_down_1[SecHalfW]),
+      sec_low_down_1[SecHalfW] ? sec_high_down_1 : sec_1[SEC_W-1:SecHalfW],
       sec_low_down_1[SecHalfW-1:0]
     };
     if (ns_sum_1 < 0) begin
