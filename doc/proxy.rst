@@ -94,6 +94,24 @@ Clearing
 
 A pair is cleared in the cycle after the active mode of any of its three GMII ports changed, which is how a commit that changes the pair's mode or interlink role removes its entries. ``PROXY_CTRL`` clears all entries, one pair or one entry in the cycle after its write. A clear of all entries or of a pair marks every waiting learn of that pair as lost, including one that arrives in the same cycle, so a learn evaluated under the old mode never brings an entry back after the commit. A lost learn is still decided and counted, and its write leaves the way invalid. A clear of the written entry in the cycle of the write also wins. A learn wins over the scrubber.
 
+Timing
+------
+
+The learn decision is the longest path of the table. It starts at the set register of the learn, reads the valid and pair bits of the set, compares the four addresses from the RAM and ends at the valid flops and the write ports of the three RAMs. The lookup compare and the ageing compare start at the RAM output and end at one register each. Both runs below were on the tree of this note, the second after a change of the MAC only, and measure the netlist before layout buffering at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst path of the table
+     - Macros
+   * - ``make synth``, first run
+     - +36.6 ps (learn set register to the valid flops)
+     - 8 ``fakeregfile_128x64`` (5 for ``u_table``, 2 for ``u_view``, 1 for ``u_walk``)
+   * - ``make synth``, second run
+     - +297.6 ps (tick register), every other path of the table above that
+     - the same
+
 Register view and supervision walk
 ----------------------------------
 
