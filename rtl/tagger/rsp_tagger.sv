@@ -309,9 +309,28 @@ module rsp_tagger
     assign win_word[j] = (FillW'(j) < fill) ? window[j] : '0;
   end
 
+  // TAG BOUNDARIES
+  // Both boundaries are registered for each VLAN case a cycle after the plan,
+  // so the output lanes only select them. The first data word reaches the
+  // window no earlier than the cycle after the plan, and a word is sent one
+  // cycle after that at the earliest.
+  pos_t head_pos_plain;
+  pos_t head_pos_vlan;
+  pos_t tag_end_plain;
+  pos_t tag_end_vlan;
+
+  always_ff @(posedge clk) begin
+    head_pos_plain <= head_at_tag ? pos_t'(12) : head_end;
+    head_pos_vlan <= head_at_tag ? pos_t'(16) : head_end;
+    tag_end_plain  <= (head_at_tag ? pos_t'(12) : head_end) +
+        (insert_tag ? pos_t'(HSR_TAG_BYTES) : pos_t'(0));
+    tag_end_vlan   <= (head_at_tag ? pos_t'(16) : head_end) +
+        (insert_tag ? pos_t'(HSR_TAG_BYTES) : pos_t'(0));
+  end
+
   assign lsdu = vlan_q ? lsdu_vlan : lsdu_plain;
-  assign head_pos = head_at_tag ? (vlan_q ? pos_t'(16) : pos_t'(12)) : head_end;
-  assign tag_end = head_pos + (insert_tag ? pos_t'(HSR_TAG_BYTES) : pos_t'(0));
+  assign head_pos = vlan_q ? head_pos_vlan : head_pos_plain;
+  assign tag_end = vlan_q ? tag_end_vlan : tag_end_plain;
 
   always_comb begin
     tag_byte[0] = ETH_HSR[15:8];
