@@ -97,7 +97,7 @@ A pair is cleared in the cycle after the active mode of any of its three GMII po
 Timing
 ------
 
-The learn decision is the longest path of the table. It starts at the set register of the learn, reads the valid and pair bits of the set, compares the four addresses from the RAM and ends at the valid flops and the write ports of the three RAMs. The lookup compare and the ageing compare start at the RAM output and end at one register each. Both runs below were on the tree of this note, the second after a change of the MAC only, and measure the netlist before layout buffering at the slow corner.
+The learn decision is the longest path of the table. It starts at the set register of the learn, reads the valid and pair bits of the set, compares the four addresses from the RAM and ends at the valid flops and the write ports of the three RAMs. The lookup compare and the ageing compare start at the RAM output and end at one register each. The runs below were on the tree of this note, the later ones after changes of the MAC and the tagger only, and measure the netlist before layout buffering at the slow corner. The spread between them is that of synthesis, not of the table.
 
 .. list-table::
    :header-rows: 1
@@ -110,6 +110,9 @@ The learn decision is the longest path of the table. It starts at the set regist
      - 8 ``fakeregfile_128x64`` (5 for ``u_table``, 2 for ``u_view``, 1 for ``u_walk``)
    * - ``make synth``, second run
      - +297.6 ps (tick register), every other path of the table above that
+     - the same
+   * - ``make synth``, third run
+     - -104.2 ps (learn set register to the valid flops, 82 loads), +420.1 ps with its heavy stages taken at 150 ps as layout buffering gives them
      - the same
 
 Register view and supervision walk
