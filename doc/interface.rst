@@ -638,8 +638,8 @@ Both generated messages are 68 bytes without FCS before any tag, multi-byte fiel
      - 0
    * - 34 to 41
      - sourcePortIdentity.clockIdentity
-     - node address bytes 0 to 2, 0xFF, 0xFE, bytes 3 to 5
-     - the same
+     - clock identity of the exchange (see below)
+     - clock identity of the port's active set when the frame starts
    * - 42 to 43
      - sourcePortIdentity.portNumber
      - port + 1
@@ -688,7 +688,7 @@ Received Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up are accepted with or 
 Link delay
 ~~~~~~~~~~
 
-A response matches a request when it comes in on the request's port with the request's sequenceId and the port's own identity as requestingPortIdentity. With t1 the transmit timestamp of the request and t4 the receive timestamp of the response, both from the residence counter, the sample is
+A Pdelay_Resp matches a request when it comes in on the request's port with the request's sequenceId and the request's sourcePortIdentity as requestingPortIdentity. A Pdelay_Resp_Follow_Up completes the exchange when it matches in the same way and also carries the sourcePortIdentity of the first matching Pdelay_Resp of the exchange. A follow-up from any other responder is ignored. With t1 the transmit timestamp of the request and t4 the receive timestamp of the response, both from the residence counter, the sample is
 
   one-step response: ((t4 - t1) - correctionField of the Pdelay_Resp) / 2
 
@@ -696,7 +696,13 @@ A response matches a request when it comes in on the request's port with the req
 
 in ns x 2^16, with the halving done by an arithmetic shift right. A sample is refused when the two-step turnaround is one second or more, when the turnaround does not fit in 48 bits signed, or when the sample lies outside ±32,768 ns. The filtered link delay of a port is seeded with its first good sample and then moves by (sample - link delay) shifted right arithmetically by ``PD_FILTER.SHIFT`` at every good sample.
 
-An exchange ends at the next tick. It is missed when no matching response (with its follow-up for a two-step peer) came in time, when the request's transmit timestamp is missing, when its sample was refused, or when the port's receive domain was in reset at any time during it. Missed exchanges count ``PD_RESP_MISSED``. When ``PD_LOST_LIMIT`` exchanges in a row are missed (0 acts as 1), the link delay becomes invalid: ``PD_VALID`` and ``PORT_STATUS.LINK_DELAY_VALID`` of the port fall, and the transparent clock adds ``LINK_DELAY`` of the port instead. The next good sample seeds the filter again and sets the flag. Clearing ``ENABLE`` of a port makes its link delay invalid at once and ends its exchange without counting it. ``PD_DELAY`` keeps its last value while invalid.
+An exchange ends at the next tick. It is missed when no matching response (with its follow-up for a two-step peer) came in time, when the request's transmit timestamp is missing, when its sample was refused, when a second matching Pdelay_Resp came in it, or when the port's receive domain was in reset at any time during it. A good sample is held until that tick and enters the filter there, so ``PD_DELAY``, ``PD_SAMPLE`` and the valid flag change at the tick that ends the exchange of the sample.
+
+Two responders
+  IEEE 1588 treats several Pdelay_Resp to one Pdelay_Req as a fault of the link. A matching Pdelay_Resp that comes after the first matching one of the same exchange, from the same responder or another, counts ``PD_MULTI_RESP`` once for the exchange, and the exchange gives no sample and is missed. A second response that comes after the tick belongs to no exchange and is ignored.
+
+Clock identity in flight
+  The Pdelay_Req of an exchange carries the portIdentity of the port's active set in the cycle of the tick that starts the exchange, and the responses of that exchange are matched against that identity until the next tick. A commit that changes the port's clock identity or node address during an exchange therefore never costs that exchange, and the next exchange uses the new identity. A Pdelay_Resp carries the identity of the active set when its frame starts. Missed exchanges count ``PD_RESP_MISSED``. When ``PD_LOST_LIMIT`` exchanges in a row are missed (0 acts as 1), the link delay becomes invalid: ``PD_VALID`` and ``PORT_STATUS.LINK_DELAY_VALID`` of the port fall, and the transparent clock adds ``LINK_DELAY`` of the port instead. The next good sample seeds the filter again and sets the flag. Clearing ``ENABLE`` of a port makes its link delay invalid at once and ends its exchange without counting it. ``PD_DELAY`` keeps its last value while invalid.
 
 Bound
   Between two nodes of this design with ``RX_LATENCY`` and ``TX_LATENCY`` zero, every good sample lies within ±2.5 ns of the cable delay of the link (the time from the SFD edge on one node's transmit lines to the same edge on the other's receive lines), at any GMII clock offset up to ±100 ppm, when both core clocks run at their nominal rate. Each of the four timestamps is within ±1.25 ns of its edge, which gives ±5 ns on (t4 - t1) - turnaround, halved by the shift (which rounds down by at most 2^-16 ns more). A rate difference r between the two residence counters adds up to |r| x turnaround / 2, and a rate error e of the measuring node's counter adds |e| x cable delay. The filtered value is a weighted mean of good samples and stays within the same bound, less at most 2^``SHIFT`` x 2^-16 ns of truncation. With a two-step peer whose timestamps are whole nanoseconds of PTP time, each of them within -1.25 ns to +2.25 ns of its edge, the bound is ±3 ns.
@@ -804,6 +810,8 @@ Reception
 
 A frame is a supervision frame when its EtherType (after the VLAN and HSR tags) is 0x88FB and its destination is 01-15-4E-00-01-xx. Such frames follow the rules of a frame with a group destination in the port's mode. They are sent to the other ring port and the interlink and removed as own frames exactly as other tagged group frames are. They reach the host when the ingress port's bit in ``SUP_TO_HOST`` is set, and they never reach it otherwise. All bits are set after core reset. Every good supervision frame that the buffer takes from a GMII port counts ``SUPERVISION_RX`` of that port, whatever forwarding then does with it (own, duplicate or forwarded). Port 6 never counts it.
 
+The switch keeps no node table and checks no life of other nodes. The host keeps the node table from the supervision frames delivered to it, so the ports whose frames it needs must have their bit set in ``SUP_TO_HOST``.
+
 Counters
 ~~~~~~~~
 
@@ -859,7 +867,10 @@ The node has one ordinary clock, made of the time base, the servo, the best-mast
 
 - The best-master unit compares the Announces of every GMII port with each other and with this node's dataset, and sets each port's state (``BMC_STATE``). Both ring ports of the pair that faces the grandmaster are slaves. The node claims master on every port in ``BMC_PORTS`` only after no better Announce has been heard for the receipt timeout plus the holdoff, and no port changes state more than once per holdoff.
 - With ``SERVO_CTRL.FROM_BMC`` set, the servo takes the Syncs of the slave ports from the grandmaster that the best-master unit names. Otherwise it takes those of ``SERVO_CTRL.PORTS`` from ``SERVO_GM``. When a Sync reaches the servo on both ring ports of a pair within ``SERVO_WINDOW``, the mean of the two offsets is used.
+- The servo ignores every Sync and Follow_Up whose sender clockIdentity is the node's clock identity (port 0's, section Port registers), also with ``SERVO_CTRL.ANY_GM`` set. It compares each record with the identity of the cycle in which it is taken, so a two-step Sync taken before a commit of a new identity is still completed by its Follow_Up.
+- A sample whose origin nanoseconds (the originTimestamp of a one-step Sync, or the preciseOriginTimestamp of a Follow_Up) are 10^9 or more is refused. It counts ``SERVO_BAD_ORIGIN`` and not ``SERVO_SAMPLES``, and it neither steps, slews, pairs nor moves ``freq_adj``. A Follow_Up refused this way still empties its port's pending two-step Sync. While the time is not acquired, the next good sample steps.
 - The servo steps the PTP time only at the first acquisition after core reset. When both copies of the first Sync reach it together, the first one steps the time and the other is dropped, as is every Sync received before a set of the PTP time (unit note *Servo*, section Samples around a set). After that it moves the time only by slews at ``SLEW_RATE``, so the time never moves back, also across a change of grandmaster, and ``pps`` and ``sample_pulse`` follow the disciplined time.
+- A set pulse to the time base, by ``TIME_SET`` or by the servo's step, ends the slew in progress in the time base and drops everything of the servo that is in flight in that cycle, at every stage: samples, pending two-step Syncs, the held sample, slews, rate updates and a step on its way. After a ``TIME_SET`` the PTP time is exactly the value written plus the time elapsed since, at the rate of ``freq_adj``. Only samples received after the set slew it or change ``freq_adj``, and a servo step that was on its way at the set is dropped for good, since the time is then acquired.
 - When ``GEN_CTRL.ENABLE`` is set, the node sends an Announce every ``GEN_ANNOUNCE_PERIOD`` and a Sync every ``GEN_SYNC_PERIOD`` core cycles to every port in MASTER state: one frame to a pair with a MASTER ring port, sent to both ring ports of that pair in the pair's format like a host frame with ``TDEST`` of that pair, and one frame to a MASTER interlink, sent like a host frame to that port alone. Unlike a host frame, the pair's frame never goes to the pair's interlink in RedBox modes, so an interlink gets generator frames only while it is MASTER itself, with portNumber 3 (port 4) or 4 (port 5). The transparent clock adds the time from the generator to the wire into the correctionField of each Sync. Generator frames go ahead of host frames in the local frame mux and use the buffer's generator reserve.
 - The Sync is one-step while ``GEN_CTRL.TWO_STEP`` is clear. Its originTimestamp is the PTP time at which it was generated, and origin plus correction is the PTP time of its SFD on the wire of each port, less the fraction of a nanosecond below the origin. With the error of the transmit timestamp, origin plus correction lies within -2.25 ns to +1.25 ns of that SFD time.
 - While ``GEN_CTRL.TWO_STEP`` is set, the Sync has the twoStep flag and the same originTimestamp and correction as a one-step Sync. Each Sync frame is followed by a Follow_Up (messageType 8, controlField 2, 44 bytes from the PTP header on) to the same ports, with the same sequenceId, sourcePortIdentity, domainNumber and logMessageInterval, preciseOriginTimestamp equal to the Sync's originTimestamp and a zero correctionField. On every port the Follow_Up leaves after its Sync and before the next Sync. preciseOriginTimestamp plus the correctionFields of Sync and Follow_Up is the PTP time of the Sync's SFD on that port, to the same bound as above.

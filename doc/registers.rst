@@ -7,7 +7,7 @@ Access rules
 - An access to an address that is not in the tables, or whose ``paddr[1:0]`` is not zero, completes with ``pslverr`` high, reads zero and changes nothing. So do the addresses of the proxy node table range (0x3000 to 0x3FFF) and of the supervision range (0x5000 to 0x50FF) that are not in their tables, and the range reserved for the other PTP units (0x4200 to 0x4FFF, apart from the servo, best-master and generator blocks).
 - A write applies only to the bytes whose ``pstrb`` bit is set, for every writable field.
 - A write to a read-only register is ignored and completes without error. Bits not listed read zero and ignore writes.
-- A write to ``PORT_CTRL``, ``NODE_ADDR_HI`` or ``NODE_ADDR_LO`` of a port whose bit is set in ``COMMIT`` completes with ``pslverr`` high and changes nothing.
+- A write to ``PORT_CTRL``, ``NODE_ADDR_HI``, ``NODE_ADDR_LO``, ``CLOCK_ID_HI`` or ``CLOCK_ID_LO`` of a port whose bit is set in ``COMMIT`` completes with ``pslverr`` high and changes nothing.
 - ``pprot`` is ignored.
 
 Access types used in the tables:
@@ -586,8 +586,38 @@ Port registers
      - RO
      - 0x0
      - the peer delay link delay of the port is valid (``PD_VALID``), ports 0 to 5 only
+   * - 0x030
+     - CLOCK_ID_HI
+     - 31:0
+     - ID
+     - RW
+     - 0x0
+     - clockIdentity bytes 0 to 3, byte 0 in bits 31:24, ports 0 to 5 only
+   * - 0x034
+     - CLOCK_ID_LO
+     - 31:0
+     - ID
+     - RW
+     - 0x0
+     - clockIdentity bytes 4 to 7, byte 7 in bits 7:0, ports 0 to 5 only
+   * - 0x038
+     - ACTIVE_CLOCK_ID_HI
+     - 31:0
+     - ID
+     - RO
+     - 0x0
+     - ``CLOCK_ID_HI`` of the active set, ports 0 to 5 only
+   * - 0x03C
+     - ACTIVE_CLOCK_ID_LO
+     - 31:0
+     - ID
+     - RO
+     - 0x0
+     - ``CLOCK_ID_LO`` of the active set, ports 0 to 5 only
 
-The node address is ``node_addr[47:0]`` of ``cfg_port_t`` with its first byte on the wire in bits 47:40, so the address 00-15-4E-12-34-56 is written as ``NODE_ADDR_HI`` = 0x0015 and ``NODE_ADDR_LO`` = 0x4E123456. ``RX_LATENCY``, ``TX_LATENCY`` and ``LINK_DELAY`` are not shadowed. A timestamp or a correction taken five cycles or more after the access phase of the write uses the new value. Port 6 has no time corrections and no ``PORT_STATUS``, and an access to them gets ``pslverr``. After core reset both sets of every port hold the reset values of ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` with epoch 0, and set 0 is active.
+The node address is ``node_addr[47:0]`` of ``cfg_port_t`` with its first byte on the wire in bits 47:40, so the address 00-15-4E-12-34-56 is written as ``NODE_ADDR_HI`` = 0x0015 and ``NODE_ADDR_LO`` = 0x4E123456. ``RX_LATENCY``, ``TX_LATENCY`` and ``LINK_DELAY`` are not shadowed. A timestamp or a correction taken five cycles or more after the access phase of the write uses the new value. Port 6 has no time corrections, no ``PORT_STATUS`` and no clock identity, and an access to them gets ``pslverr``. After core reset both sets of every port hold the reset values of ``PORT_CTRL``, ``NODE_ADDR_HI``, ``NODE_ADDR_LO``, ``CLOCK_ID_HI`` and ``CLOCK_ID_LO`` with epoch 0, and set 0 is active.
+
+The clock identity of a GMII port is the clockIdentity of its active set (``CLOCK_ID_HI`` and ``CLOCK_ID_LO``, byte 0 first on the wire). A value of zero stands for the EUI-64 formed from the node address of the same set: bytes 0 to 2 of the address, 0xFF, 0xFE, then bytes 3 to 5. So 00-15-4E-12-34-56 gives 00-15-4E-FF-FE-12-34-56. The portIdentity of GMII port p is its clock identity with portNumber p + 1, and peer delay uses it on that port. The clock identity of the node is that of port 0. The best-master unit compares it and its dataset with the Announces, the generator writes it into its messages, and the servo ignores the Syncs and Follow_Ups of that identity. IEEE 1588 gives all ports of one clock the same clockIdentity, so software should write the same value to every GMII port. A commit that changes only the clock identity starts no epoch round. What a change does to an exchange in flight is given in the interface specification, section Peer delay.
 
 ``PORT_STATUS`` shows the reset state of the two GMII clock domains of a port and whether its measured link delay is valid. Each bit is taken at an edge of the port clock and passes a two-flop synchronizer, so it follows the reset input by up to one port clock cycle and two to three core cycles. Both reset bits read zero for two cycles after core reset, whatever the state of the port resets.
 
@@ -1011,8 +1041,15 @@ Peer delay registers
      - RO
      - 0x0
      - Pdelay_Resp frames handed to the switch
+   * - 0x01C
+     - PD_MULTI_RESP
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - exchanges that got more than one matching Pdelay_Resp
 
-The link delay rules are in the interface specification, section Peer delay. The counters are kept in flops and wrap. They read zero after core reset and answer in the first cycle of the access phase like the other registers. A set ``ENABLE`` bit starts requests at the next tick of the interval timer. A cleared bit makes the port's link delay invalid and ends its exchange at once, without counting it. The timer counts from the last tick, so a new ``PD_INTERVAL`` applies from the tick after the write, or at once when the timer has already passed the new value. The transparent clock uses a change of ``OVERRIDE`` or of the valid flag for corrections taken two cycles or more later.
+The link delay rules are in the interface specification, section Peer delay. The counters are kept in flops and wrap. They read zero after core reset, answer in the first cycle of the access phase like the other registers, and count the events of every cycle before the access phase. A set ``ENABLE`` bit starts requests at the next tick of the interval timer. A cleared bit makes the port's link delay invalid and ends its exchange at once, without counting it. The timer counts from the last tick, so a new ``PD_INTERVAL`` applies from the tick after the write, or at once when the timer has already passed the new value. The transparent clock uses a change of ``OVERRIDE`` or of the valid flag for corrections taken two cycles or more later.
 
 Commit and epochs
 ~~~~~~~~~~~~~~~~~
@@ -1187,6 +1224,13 @@ Servo registers
      - RO
      - 0x0
      - steps of the PTP time
+   * - 0x03C
+     - SERVO_BAD_ORIGIN
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - samples refused because their origin nanoseconds were 10^9 or more
 
 Best-master registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1229,20 +1273,6 @@ Best-master registers
      - RW
      - 0x0
      - domainNumber of the Announces compared
-   * - 0x004
-     - BMC_CLOCK_ID_HI
-     - 31:0
-     - ID
-     - RW
-     - 0x0
-     - this node's clockIdentity, bits 63:32
-   * - 0x008
-     - BMC_CLOCK_ID_LO
-     - 31:0
-     - ID
-     - RW
-     - 0x0
-     - this node's clockIdentity, bits 31:0
    * - 0x00C
      - BMC_DATASET
      - 7:0
@@ -1531,7 +1561,7 @@ Generator registers
      - 0x0
      - Follow_Up frames sent
 
-The counters of the servo, best-master and generator blocks are 32 bits, wrap, read zero after core reset, and count the events of every cycle before the access phase of a read. The clock identity and dataset in the ``BMC_*`` registers are also what the generator writes into its Announces and sourcePortIdentity. A write to a setting applies from the next cycle.
+The counters of the servo, best-master and generator blocks are 32 bits, wrap, read zero after core reset, and count the events of every cycle before the access phase of a read. The best-master unit and the generator take the node's clock identity from the active set of port 0 (``ACTIVE_CLOCK_ID_HI`` and ``ACTIVE_CLOCK_ID_LO``, section Port registers) from the cycle after its commit. The generator writes it and the dataset of the ``BMC_*`` registers into its Announces and sourcePortIdentity. A write to a setting applies from the next cycle.
 
 Supervision registers
 ~~~~~~~~~~~~~~~~~~~~~

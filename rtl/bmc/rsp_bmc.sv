@@ -5,6 +5,7 @@ module rsp_bmc
     input  logic                           clk,
     input  logic                           rst_n,
     input  bmc_cfg_t                       cfg,
+    input  logic            [        63:0] clock_id,     // this node's clockIdentity
            rsp_ptp_if.mon                  ptp_i      [NUM_GMII],
     output ptp_port_state_e                state      [NUM_GMII],
     output logic            [NUM_GMII-1:0] slave_ports,
@@ -96,7 +97,7 @@ module rsp_bmc
     assign announce = cfg.enable && ptp_i[port].valid && ptp_i[port].ready
         && cfg.ports[port] && (ptp_i[port].rec.msg_type == PTP_ANNOUNCE)
         && (ptp_i[port].rec.domain == cfg.domain)
-        && (ptp_i[port].rec.src_port_id[79:16] != cfg.clock_id);
+        && (ptp_i[port].rec.src_port_id[79:16] != clock_id);
     assign accept = announce && (tokens[port] != '0);
     assign store = accept && (target != '0);
 
@@ -328,7 +329,7 @@ module rsp_bmc
   logic               claim_ready;
 
   assign own_key = {
-    cfg.priority1, cfg.clock_class, cfg.clock_accuracy, cfg.variance, cfg.priority2, cfg.clock_id
+    cfg.priority1, cfg.clock_class, cfg.clock_accuracy, cfg.variance, cfg.priority2, clock_id
   };
 
   always_ff @(posedge clk) begin
@@ -432,7 +433,7 @@ module rsp_bmc
     end
   end
 
-  assign gm_next = grandmaster ? cfg.clock_id : (|slave_ports ? decided_gm : '0);
+  assign gm_next = grandmaster ? clock_id : (|slave_ports ? decided_gm : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

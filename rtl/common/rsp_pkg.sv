@@ -136,6 +136,7 @@ package rsp_pkg;
     logic               enable;        // port in service
     mode_e              mode;          // mode of the pair (or domain) the port belongs to
     logic [47:0]        node_addr;     // this node's address in the domain
+    logic [63:0]        clock_id;      // clockIdentity, zero for the EUI-64 of node_addr
     logic [EPOCH_W-1:0] epoch;         // set by the register block, not by software
     logic [2:0]         net_id;        // HSR network or PRP network identifier
     logic               lan;           // PRP LAN of the port, 0 is LAN A
@@ -143,6 +144,12 @@ package rsp_pkg;
     logic               cut_through;   // ring to ring cut-through allowed
     logic               ptp_to_host;   // copy PTP frames to the host as well
   } cfg_port_t;
+
+  // Identity of a port's clock: the set's own value, or the EUI-64 of its node address.
+  function automatic logic [63:0] clock_identity(input cfg_port_t set);
+    if (set.clock_id != '0) return set.clock_id;
+    return {set.node_addr[47:24], 16'hFFFE, set.node_addr[23:0]};
+  endfunction
 
   localparam int AGE_W = 16;
   localparam int QDEPTH_W = 12;
@@ -473,6 +480,7 @@ package rsp_pkg;
     logic fu_lost;
     logic large_offset;
     logic step;
+    logic bad_origin;
   } servo_evt_t;
 
   // BEST MASTER
@@ -491,7 +499,6 @@ package rsp_pkg;
     logic                  slave_only;
     logic [NUM_GMII-1:0]   ports;           // ports that take part
     logic [7:0]            domain;
-    logic [63:0]           clock_id;        // this node's clockIdentity
     logic [7:0]            priority1;
     logic [7:0]            clock_class;
     logic [7:0]            clock_accuracy;
@@ -528,7 +535,6 @@ package rsp_pkg;
     logic [15:0] announce_flags;
     logic [15:0] utc_offset;
     logic [7:0]  time_source;
-    logic [63:0] clock_id;
     logic [7:0]  priority1;
     logic [7:0]  clock_class;
     logic [7:0]  clock_accuracy;

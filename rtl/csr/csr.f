@@ -5,6 +5,7 @@ rtl/common/rsp_cfg_if.sv
 rtl/common/rsp_proxy_if.sv
 rtl/common/rsp_time_if.sv
 rtl/common/rsp_ram_1r1w.sv
+rtl/common/rsp_event_counter.sv
 rtl/csr/rsp_csr_proxy.sv
 rtl/csr/rsp_csr_sup.sv
 rtl/csr/rsp_csr_apb.sv

@@ -42,6 +42,7 @@ module rsp_csr_clock
     CNT_FU_LOST,
     CNT_LARGE,
     CNT_STEPS,
+    CNT_BAD_ORIGIN,
     CNT_TAKEN,
     CNT_RATE_DROPS,
     CNT_CHANGES,
@@ -74,8 +75,6 @@ module rsp_csr_clock
   logic [31:0] servo_phase_limit;
   logic [31:0] servo_freq_limit;
   logic [31:0] bmc_ctrl;
-  logic [31:0] bmc_clock_hi;
-  logic [31:0] bmc_clock_lo;
   logic [31:0] bmc_dataset;
   logic [31:0] bmc_variance;
   logic [31:0] bmc_tick;
@@ -105,8 +104,6 @@ module rsp_csr_clock
       servo_phase_limit   <= REG_SERVO_PHASE_LIMIT_RESET;
       servo_freq_limit    <= REG_SERVO_FREQ_LIMIT_RESET;
       bmc_ctrl            <= REG_BMC_CTRL_RESET;
-      bmc_clock_hi        <= REG_BMC_CLOCK_ID_HI_RESET;
-      bmc_clock_lo        <= REG_BMC_CLOCK_ID_LO_RESET;
       bmc_dataset         <= REG_BMC_DATASET_RESET;
       bmc_variance        <= REG_BMC_VARIANCE_RESET;
       bmc_tick            <= REG_BMC_TICK_RESET;
@@ -146,10 +143,6 @@ module rsp_csr_clock
     end else if (we && in_bmc) begin
       unique case (offset)
         REG_BMC_CTRL[7:0]: bmc_ctrl <= merge(bmc_ctrl, REG_BMC_CTRL_WMASK, wdata, wmask);
-        REG_BMC_CLOCK_ID_HI[7:0]:
-        bmc_clock_hi <= merge(bmc_clock_hi, REG_BMC_CLOCK_ID_HI_WMASK, wdata, wmask);
-        REG_BMC_CLOCK_ID_LO[7:0]:
-        bmc_clock_lo <= merge(bmc_clock_lo, REG_BMC_CLOCK_ID_LO_WMASK, wdata, wmask);
         REG_BMC_DATASET[7:0]:
         bmc_dataset <= merge(bmc_dataset, REG_BMC_DATASET_WMASK, wdata, wmask);
         REG_BMC_VARIANCE[7:0]:
@@ -217,7 +210,6 @@ module rsp_csr_clock
     bmc_cfg.slave_only     = bmc_ctrl[REG_BMC_CTRL_SLAVE_ONLY_LSB];
     bmc_cfg.ports          = bmc_ctrl[REG_BMC_CTRL_PORTS_LSB+:NUM_GMII];
     bmc_cfg.domain         = bmc_ctrl[REG_BMC_CTRL_DOMAIN_LSB+:8];
-    bmc_cfg.clock_id       = {bmc_clock_hi, bmc_clock_lo};
     bmc_cfg.priority1      = bmc_dataset[REG_BMC_DATASET_PRIORITY1_LSB+:8];
     bmc_cfg.clock_class    = bmc_dataset[REG_BMC_DATASET_CLOCK_CLASS_LSB+:8];
     bmc_cfg.clock_accuracy = bmc_dataset[REG_BMC_DATASET_CLOCK_ACCURACY_LSB+:8];
@@ -247,7 +239,6 @@ module rsp_csr_clock
     gen_cfg.announce_flags        = gen_announce[REG_GEN_ANNOUNCE_FLAGS_LSB+:16];
     gen_cfg.utc_offset            = gen_announce[REG_GEN_ANNOUNCE_UTC_OFFSET_LSB+:16];
     gen_cfg.time_source           = gen_time_source[7:0];
-    gen_cfg.clock_id              = bmc_cfg.clock_id;
     gen_cfg.priority1             = bmc_cfg.priority1;
     gen_cfg.clock_class           = bmc_cfg.clock_class;
     gen_cfg.clock_accuracy        = bmc_cfg.clock_accuracy;
@@ -265,6 +256,7 @@ module rsp_csr_clock
     increment[CNT_FU_LOST]        = 3'(servo_evt.fu_lost);
     increment[CNT_LARGE]          = 3'(servo_evt.large_offset);
     increment[CNT_STEPS]          = 3'(servo_evt.step);
+    increment[CNT_BAD_ORIGIN]     = 3'(servo_evt.bad_origin);
     increment[CNT_TAKEN]          = 3'($countones(bmc_evt.taken));
     increment[CNT_RATE_DROPS]     = 3'($countones(bmc_evt.rate_drop));
     increment[CNT_CHANGES]        = 3'($countones(bmc_evt.changed));
@@ -275,10 +267,48 @@ module rsp_csr_clock
     increment[CNT_FOLLOW_UP_SENT] = 3'(gen_evt.follow_up_sent);
   end
 
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < CNT_NUM; index++) begin
-      if (!rst_n) count[index] <= '0;
-      else count[index] <= count[index] + CountW'(increment[index]);
+  for (genvar index = 0; index < CNT_NUM; index++) begin : g_count
+    if (index == CNT_TAKEN || index == CNT_RATE_DROPS || index == CNT_CHANGES) begin : g_multi
+      // Up to six ports count in one cycle, which the shared counter cannot take. The
+      // same split is built here: a 16-bit low half, and a carry taken a cycle late that
+      // selects a precomputed upper half, so a read is always consistent.
+      logic [CountW/2-1:0] low;
+      logic [CountW/2-1:0] high;
+      logic [CountW/2-1:0] high_next;
+      logic                carry;
+      logic [  CountW/2:0] low_sum;
+
+      assign low_sum = {1'b0, low} + (CountW / 2 + 1)'(increment[index]);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          low       <= '0;
+          carry     <= 1'b0;
+          high      <= '0;
+          high_next <= (CountW / 2)'(1);
+        end else begin
+          low   <= low_sum[CountW/2-1:0];
+          carry <= low_sum[CountW/2];
+          if (carry) begin
+            high      <= high_next;
+            high_next <= high_next + 1'b1;
+          end
+        end
+      end
+
+      assign count[index] = {carry ? high_next : high, low};
+    end else begin : g_single
+      logic unused_increment;
+      assign unused_increment = ^increment[index][2:1];
+
+      rsp_event_counter #(
+          .WIDTH(CountW)
+      ) u_count (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .event_in(increment[index][0]),
+          .value   (count[index])
+      );
     end
   end
 
@@ -309,13 +339,12 @@ module rsp_csr_clock
         REG_SERVO_FU_LOST[7:0]: rdata = count[CNT_FU_LOST];
         REG_SERVO_LARGE[7:0]: rdata = count[CNT_LARGE];
         REG_SERVO_STEPS[7:0]: rdata = count[CNT_STEPS];
+        REG_SERVO_BAD_ORIGIN[7:0]: rdata = count[CNT_BAD_ORIGIN];
         default: hit = 1'b0;
       endcase
     end else if (in_bmc) begin
       unique case (offset)
         REG_BMC_CTRL[7:0]: rdata = bmc_ctrl;
-        REG_BMC_CLOCK_ID_HI[7:0]: rdata = bmc_clock_hi;
-        REG_BMC_CLOCK_ID_LO[7:0]: rdata = bmc_clock_lo;
         REG_BMC_DATASET[7:0]: rdata = bmc_dataset;
         REG_BMC_VARIANCE[7:0]: rdata = bmc_variance;
         REG_BMC_TICK[7:0]: rdata = bmc_tick;

@@ -294,6 +294,26 @@ package rsp_reg_pkg;
   localparam int REG_PORT_STATUS_TX_RESET_W = 1;
   localparam int REG_PORT_STATUS_LINK_DELAY_VALID_LSB = 2;
   localparam int REG_PORT_STATUS_LINK_DELAY_VALID_W = 1;
+  localparam logic [15:0] REG_CLOCK_ID_HI = 16'h0030;
+  localparam logic [31:0] REG_CLOCK_ID_HI_RESET = 32'h00000000;
+  localparam logic [31:0] REG_CLOCK_ID_HI_WMASK = 32'hFFFFFFFF;
+  localparam int REG_CLOCK_ID_HI_ID_LSB = 0;
+  localparam int REG_CLOCK_ID_HI_ID_W = 32;
+  localparam logic [15:0] REG_CLOCK_ID_LO = 16'h0034;
+  localparam logic [31:0] REG_CLOCK_ID_LO_RESET = 32'h00000000;
+  localparam logic [31:0] REG_CLOCK_ID_LO_WMASK = 32'hFFFFFFFF;
+  localparam int REG_CLOCK_ID_LO_ID_LSB = 0;
+  localparam int REG_CLOCK_ID_LO_ID_W = 32;
+  localparam logic [15:0] REG_ACTIVE_CLOCK_ID_HI = 16'h0038;
+  localparam logic [31:0] REG_ACTIVE_CLOCK_ID_HI_RESET = 32'h00000000;
+  localparam logic [31:0] REG_ACTIVE_CLOCK_ID_HI_WMASK = 32'h00000000;
+  localparam int REG_ACTIVE_CLOCK_ID_HI_ID_LSB = 0;
+  localparam int REG_ACTIVE_CLOCK_ID_HI_ID_W = 32;
+  localparam logic [15:0] REG_ACTIVE_CLOCK_ID_LO = 16'h003C;
+  localparam logic [31:0] REG_ACTIVE_CLOCK_ID_LO_RESET = 32'h00000000;
+  localparam logic [31:0] REG_ACTIVE_CLOCK_ID_LO_WMASK = 32'h00000000;
+  localparam int REG_ACTIVE_CLOCK_ID_LO_ID_LSB = 0;
+  localparam int REG_ACTIVE_CLOCK_ID_LO_ID_W = 32;
 
   // PROXY OFFSETS
   localparam logic [15:0] REG_PROXY_CTRL = 16'h0000;
@@ -544,6 +564,11 @@ package rsp_reg_pkg;
   localparam logic [31:0] REG_PD_RESP_SENT_WMASK = 32'h00000000;
   localparam int REG_PD_RESP_SENT_COUNT_LSB = 0;
   localparam int REG_PD_RESP_SENT_COUNT_W = 32;
+  localparam logic [15:0] REG_PD_MULTI_RESP = 16'h001C;
+  localparam logic [31:0] REG_PD_MULTI_RESP_RESET = 32'h00000000;
+  localparam logic [31:0] REG_PD_MULTI_RESP_WMASK = 32'h00000000;
+  localparam int REG_PD_MULTI_RESP_COUNT_LSB = 0;
+  localparam int REG_PD_MULTI_RESP_COUNT_W = 32;
 
   // SERVO OFFSETS
   localparam logic [15:0] REG_SERVO_CTRL = 16'h0000;
@@ -633,6 +658,11 @@ package rsp_reg_pkg;
   localparam logic [31:0] REG_SERVO_STEPS_WMASK = 32'h00000000;
   localparam int REG_SERVO_STEPS_COUNT_LSB = 0;
   localparam int REG_SERVO_STEPS_COUNT_W = 32;
+  localparam logic [15:0] REG_SERVO_BAD_ORIGIN = 16'h003C;
+  localparam logic [31:0] REG_SERVO_BAD_ORIGIN_RESET = 32'h00000000;
+  localparam logic [31:0] REG_SERVO_BAD_ORIGIN_WMASK = 32'h00000000;
+  localparam int REG_SERVO_BAD_ORIGIN_COUNT_LSB = 0;
+  localparam int REG_SERVO_BAD_ORIGIN_COUNT_W = 32;
 
   // BMC OFFSETS
   localparam logic [15:0] REG_BMC_CTRL = 16'h0000;
@@ -646,16 +676,6 @@ package rsp_reg_pkg;
   localparam int REG_BMC_CTRL_PORTS_W = 6;
   localparam int REG_BMC_CTRL_DOMAIN_LSB = 16;
   localparam int REG_BMC_CTRL_DOMAIN_W = 8;
-  localparam logic [15:0] REG_BMC_CLOCK_ID_HI = 16'h0004;
-  localparam logic [31:0] REG_BMC_CLOCK_ID_HI_RESET = 32'h00000000;
-  localparam logic [31:0] REG_BMC_CLOCK_ID_HI_WMASK = 32'hFFFFFFFF;
-  localparam int REG_BMC_CLOCK_ID_HI_ID_LSB = 0;
-  localparam int REG_BMC_CLOCK_ID_HI_ID_W = 32;
-  localparam logic [15:0] REG_BMC_CLOCK_ID_LO = 16'h0008;
-  localparam logic [31:0] REG_BMC_CLOCK_ID_LO_RESET = 32'h00000000;
-  localparam logic [31:0] REG_BMC_CLOCK_ID_LO_WMASK = 32'hFFFFFFFF;
-  localparam int REG_BMC_CLOCK_ID_LO_ID_LSB = 0;
-  localparam int REG_BMC_CLOCK_ID_LO_ID_W = 32;
   localparam logic [15:0] REG_BMC_DATASET = 16'h000C;
   localparam logic [31:0] REG_BMC_DATASET_RESET = 32'h80FEF880;
   localparam logic [31:0] REG_BMC_DATASET_WMASK = 32'hFFFFFFFF;

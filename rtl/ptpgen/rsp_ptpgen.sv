@@ -5,6 +5,7 @@ module rsp_ptpgen
     input  logic                            clk,
     input  logic                            rst_n,
     input  ptpgen_cfg_t                     cfg,
+    input  logic             [        63:0] clock_id,  // this node's clockIdentity
     input  logic             [NUM_GMII-1:0] master,    // ports in MASTER state
            rsp_time_if.snk                  time_i,
            rsp_stream_if.src                gen_o,
@@ -135,7 +136,7 @@ module rsp_ptpgen
     {bytes[20], bytes[21]} = announce ? cfg.announce_flags : 16'h0;
     if ((kind == MSG_SYNC) && two_step) bytes[20] = FlagTwoStep;
     {bytes[34], bytes[35], bytes[36], bytes[37], bytes[38], bytes[39], bytes[40], bytes[41]} =
-        cfg.clock_id;
+        clock_id;
     {bytes[42], bytes[43]} = {13'h0, 3'(group) + 3'd1};
     {bytes[44], bytes[45]} = seq;
     bytes[46] = control;
@@ -157,7 +158,7 @@ module rsp_ptpgen
       {bytes[64], bytes[65]} = cfg.variance;
       bytes[66] = cfg.priority2;
       {bytes[67], bytes[68], bytes[69], bytes[70], bytes[71], bytes[72], bytes[73], bytes[74]} =
-          cfg.clock_id;
+          clock_id;
       bytes[77] = cfg.time_source;
     end
     return bytes;

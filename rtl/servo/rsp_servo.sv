@@ -5,6 +5,7 @@ module rsp_servo
     input logic clk,
     input logic rst_n,
     input servo_cfg_t cfg,
+    input logic [63:0] clock_id,  // this node's clockIdentity, its Syncs are ignored
     rsp_ptp_if.mon ptp_i[NUM_GMII],
     input logic [NUM_GMII-1:0][31:0] link_delay,  // ns * 2^16, signed
     rsp_time_if.snk time_i,
@@ -31,6 +32,7 @@ module rsp_servo
 
   // SAMPLES
   logic          sample_valid;
+  logic          sample_bad;
   servo_sample_t sample;
   logic          fu_lost;
   logic          time_set;  // any set pulse to the time base, servo or software
@@ -42,11 +44,13 @@ module rsp_servo
       .domain  (cfg.domain),
       .any_gm  (cfg.any_gm),
       .gm      (cfg.gm),
+      .clock_id(clock_id),
       .time_set(time_set),
       .res_low (time_i.res[31:0]),
       .ptp_i   (ptp_i),
       .valid_o (sample_valid),
       .sample_o(sample),
+      .bad_o   (sample_bad),
       .fu_lost (fu_lost)
   );
 
@@ -581,6 +585,7 @@ module rsp_servo
       evt.fu_lost <= fu_lost;
       evt.large_offset   <= emit && (emit_action == ACT_LARGE);
       evt.step    <= emit && (emit_action == ACT_STEP);
+      evt.bad_origin <= sample_bad && cfg.enable;
     end
   end
 

@@ -8,17 +8,20 @@ module rsp_servo_sample
     input  logic          [         7:0] domain,
     input  logic                         any_gm,
     input  logic          [        63:0] gm,
+    input  logic          [        63:0] clock_id,            // this node's clockIdentity
     input  logic                         time_set,            // set pulse to the time base
     input  logic          [        31:0] res_low,             // residence counter, low bits
            rsp_ptp_if.mon                ptp_i   [NUM_GMII],
     output logic                         valid_o,
     output servo_sample_t                sample_o,
+    output logic                         bad_o,               // picked sample, origin refused
     output logic                         fu_lost
 );
 
   localparam int PortW = $clog2(NUM_GMII);
   localparam int GuardCycles = 8192;
   localparam int GuardW = $clog2(GuardCycles + 1);
+  localparam logic [NS_W-1:0] NsPerSec = NS_W'(1_000_000_000);
 
   // RECEIVE TIMES BEFORE A SET
   // A frame in reception at a set carries a stamp on the old scale. Its record is
@@ -45,21 +48,30 @@ module rsp_servo_sample
   end
 
   // PENDING TWO-STEP SYNCS AND PER-PORT OUTPUT
+  // The stale and own-clock checks reach only the valid flags. The data registers load
+  // on every candidate record, which is safe because a port's stale records all come
+  // before its first fresh one, and nothing is valid in between.
   logic          [NUM_GMII-1:0] out_valid;
   servo_sample_t                out_sample[NUM_GMII];
+  logic          [NUM_GMII-1:0] out_bad;
   logic          [NUM_GMII-1:0] out_take;
-  logic          [NUM_GMII-1:0] out_load;
+  logic          [NUM_GMII-1:0] out_load;  // data registers
+  logic          [NUM_GMII-1:0] out_arm;  // valid flag
   logic          [NUM_GMII-1:0] lost;
 
   for (genvar port = 0; port < NUM_GMII; port++) begin : g_port
     logic             take;
     logic             gm_ok;
+    logic             own;
     logic             one_step;
     logic             two_step;
+    logic             one_step_data;
+    logic             two_step_data;
     logic             follow_up;
     logic             match;
     logic             stale;
     logic             sync;
+    logic             sync_data;
 
     logic             pend_valid;
     logic      [15:0] pend_seq;
@@ -68,13 +80,17 @@ module rsp_servo_sample
     ptp_time_t        pend_rx;
 
     assign gm_ok = any_gm || (ptp_i[port].rec.src_port_id[79:16] == gm);
+    assign own = ptp_i[port].rec.src_port_id[79:16] == clock_id;
     assign take = ptp_i[port].valid && ptp_i[port].ready && ports[port]
         && (ptp_i[port].rec.domain == domain) && gm_ok;
     assign stale = guard && $signed(ptp_i[port].rec.rx_ts.res[31:0] - set_res) <= 0;
-    assign sync = take && (ptp_i[port].rec.msg_type == PTP_SYNC) && !stale;
+    assign sync_data = take && (ptp_i[port].rec.msg_type == PTP_SYNC);
+    assign sync = sync_data && !stale && !own;
+    assign one_step_data = sync_data && !ptp_i[port].rec.two_step;
+    assign two_step_data = sync_data && ptp_i[port].rec.two_step;
     assign one_step = sync && !ptp_i[port].rec.two_step;
     assign two_step = sync && ptp_i[port].rec.two_step;
-    assign follow_up = take && (ptp_i[port].rec.msg_type == PTP_FOLLOW_UP);
+    assign follow_up = take && (ptp_i[port].rec.msg_type == PTP_FOLLOW_UP) && !own;
     assign match = follow_up && pend_valid && (ptp_i[port].rec.seq_id == pend_seq)
         && (ptp_i[port].rec.src_port_id == pend_src);
 
@@ -91,7 +107,7 @@ module rsp_servo_sample
     end
 
     always_ff @(posedge clk) begin
-      if (two_step) begin
+      if (two_step_data) begin
         pend_seq  <= ptp_i[port].rec.seq_id;
         pend_src  <= ptp_i[port].rec.src_port_id;
         pend_corr <= ptp_i[port].rec.correction;
@@ -100,14 +116,15 @@ module rsp_servo_sample
     end
 
     assign lost[port] = two_step && pend_valid;
-    assign out_load[port] = one_step || match;
+    assign out_load[port] = one_step_data || match;
+    assign out_arm[port] = one_step || match;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         out_valid[port] <= 1'b0;
       end else if (time_set) begin
         out_valid[port] <= 1'b0;
-      end else if (out_load[port]) begin
+      end else if (out_arm[port]) begin
         out_valid[port] <= 1'b1;
       end else if (out_take[port]) begin
         out_valid[port] <= 1'b0;
@@ -116,13 +133,14 @@ module rsp_servo_sample
 
     always_ff @(posedge clk) begin
       if (out_load[port]) begin
+        out_bad[port]                <= ptp_i[port].rec.timestamp[NS_W-1:0] >= NsPerSec;
         out_sample[port].port        <= port_t'(port);
         out_sample[port].seq_id      <= ptp_i[port].rec.seq_id;
         out_sample[port].gm          <= ptp_i[port].rec.src_port_id[79:16];
         out_sample[port].origin      <= ptp_i[port].rec.timestamp;
-        out_sample[port].corr_sync   <= one_step ? ptp_i[port].rec.correction : pend_corr;
-        out_sample[port].corr_follow <= one_step ? '0 : ptp_i[port].rec.correction;
-        out_sample[port].rx          <= one_step ? ptp_i[port].rec.rx_ts.ptp : pend_rx;
+        out_sample[port].corr_sync   <= one_step_data ? ptp_i[port].rec.correction : pend_corr;
+        out_sample[port].corr_follow <= one_step_data ? '0 : ptp_i[port].rec.correction;
+        out_sample[port].rx          <= one_step_data ? ptp_i[port].rec.rx_ts.ptp : pend_rx;
       end
     end
   end
@@ -132,8 +150,10 @@ module rsp_servo_sample
   logic [   PortW-1:0] pick;
   logic                pick_valid;
   logic [2**PortW-1:0] valid_padded;
+  logic [2**PortW-1:0] bad_padded;
 
   assign valid_padded = (2 ** PortW)'(out_valid);
+  assign bad_padded   = (2 ** PortW)'(out_bad);
 
   always_comb begin
     pick = '0;
@@ -159,10 +179,12 @@ module rsp_servo_sample
     if (!rst_n) begin
       last_port <= PortW'(NUM_GMII - 1);
       valid_o   <= 1'b0;
+      bad_o     <= 1'b0;
       fu_lost   <= 1'b0;
     end else begin
       if (pick_valid) last_port <= pick;
-      valid_o <= pick_valid && !time_set;
+      valid_o <= pick_valid && !time_set && !bad_padded[pick];
+      bad_o   <= pick_valid && !time_set && bad_padded[pick];
       fu_lost <= |lost;
     end
   end

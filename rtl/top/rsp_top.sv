@@ -254,6 +254,14 @@ module rsp_top
   );
 
   // CLOCK UNITS
+  // The node's clock identity is that of port 0, registered once for the three units.
+  logic [63:0] node_clock_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) node_clock_id <= '0;
+    else node_clock_id <= clock_identity(active_set[0]);
+  end
+
   for (genvar port = 0; port < NUM_GMII; port++) begin : g_clock_port
     assign link_delay[port]   = cfg_bus.tport[port].link_delay;
     assign master_ports[port] = (bmc_state[port] == PS_MASTER);
@@ -263,6 +271,7 @@ module rsp_top
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (bmc_cfg),
+      .clock_id   (node_clock_id),
       .ptp_i      (ptp_rec[0:NUM_GMII-1]),
       .state      (bmc_state),
       .slave_ports(slave_ports),
@@ -285,6 +294,7 @@ module rsp_top
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (servo_cfg),
+      .clock_id     (node_clock_id),
       .ptp_i        (ptp_rec[0:NUM_GMII-1]),
       .link_delay   (link_delay),
       .time_i       (time_bus),
@@ -300,6 +310,7 @@ module rsp_top
       .clk     (clk),
       .rst_n   (rst_n),
       .cfg     (gen_cfg),
+      .clock_id(node_clock_id),
       .master  (master_ports),
       .time_i  (time_bus),
       .gen_o   (generated[1]),

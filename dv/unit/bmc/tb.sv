@@ -31,6 +31,7 @@ module tb;
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
+      .clock_id   (OwnId),
       .ptp_i      (ptp),
       .state      (state),
       .slave_ports(slave_ports),
@@ -277,7 +278,6 @@ module tb;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.ports = 6'b11_1111;
-    cfg.clock_id = OwnId;
     cfg.priority1 = 8'd200;
     cfg.clock_class = 8'd248;
     cfg.clock_accuracy = 8'hFE;

@@ -363,6 +363,8 @@ module tb;
     expect_error(0, port_reg(6, REG_RX_LATENCY), "host port latency");
     expect_error(1, port_reg(6, REG_LINK_DELAY), "host port link delay write");
     expect_error(0, port_reg(6, REG_PORT_STATUS), "host port status");
+    expect_error(0, port_reg(6, REG_CLOCK_ID_HI), "host port clock identity");
+    expect_error(1, port_reg(6, REG_CLOCK_ID_LO), "host port clock identity write");
     expect_error(0, port_reg(7, REG_PORT_CTRL), "port 7");
     expect_error(0, port_reg(2, 16'h000C), "hole in port block");
     expect_error(0, cnt_reg(0, 26), "counter index 26");
@@ -900,11 +902,11 @@ module tb;
     wr(BLK_SERVO_BASE + REG_SERVO_GM_HI, 32'h0011_2233, err);
     wr(BLK_SERVO_BASE + REG_SERVO_GM_LO, 32'h4455_6677, err, 4'b0001);
     check(servo_cfg.gm == 64'h0011_2233_0000_0077, "servo grandmaster, byte strobes");
-    wr(BLK_BMC_BASE + REG_BMC_CLOCK_ID_HI, 32'hAABB_CCDD, err);
+    wr(port_reg(0, REG_CLOCK_ID_HI), 32'hAABB_CCDD, err);
     wr(BLK_BMC_BASE + REG_BMC_BUCKET, 32'hFFFF_FFFF, err);
     expect_read(BLK_BMC_BASE + REG_BMC_BUCKET, 32'hFFFF_00FF, "BMC_BUCKET all ones");
-    check(bmc_cfg.clock_id[63:32] == 32'hAABB_CCDD && gen_cfg.clock_id[63:32] == 32'hAABB_CCDD,
-          "clock identity shared by best master and generator");
+    expect_read(port_reg(0, REG_CLOCK_ID_HI), 32'hAABB_CCDD, "clock identity in the shadow set");
+    expect_error(0, BLK_BMC_BASE + 16'h0004, "former BMC_CLOCK_ID_HI");
     wr(BLK_GEN_BASE + REG_GEN_CTRL, 32'h0201_00F1, err);
     check(gen_cfg.enable && gen_cfg.transport_specific == 4'hF && gen_cfg.announce_log_interval == 8'h01
           && gen_cfg.domain == 8'h02 && !gen_cfg.two_step, "generator control");

@@ -24,6 +24,7 @@ module tb;
       .clk     (clk),
       .rst_n   (rst_n),
       .cfg     (cfg),
+      .clock_id(ClockId),
       .master  (master),
       .time_i  (time_bus),
       .gen_o   (gen),
@@ -304,7 +305,6 @@ module tb;
     cfg.announce_flags = 16'h0008;
     cfg.utc_offset = 16'd37;
     cfg.time_source = 8'h20;
-    cfg.clock_id = ClockId;
     cfg.priority1 = 8'd128;
     cfg.clock_class = 8'd6;
     cfg.clock_accuracy = 8'h21;

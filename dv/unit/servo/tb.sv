@@ -16,6 +16,7 @@ module tb;
   localparam int FreqLimit = 32'h0400_0000;  // about 61 ppm
   localparam logic [63:0] GmIdentity = 64'h0011_22FF_FE33_4455;
   localparam logic [63:0] OtherGm = 64'h0011_22FF_FE99_8877;
+  localparam logic [63:0] OwnClockId = 64'h0011_22FF_FE00_0001;  // this node
   localparam int FirstGaps[6] = '{0, 1, 3, 6, 8, 12};  // cycles between the first copies
 
   logic clk = 1'b0;
@@ -49,6 +50,7 @@ module tb;
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
+      .clock_id  (OwnClockId),
       .ptp_i     (ptp),
       .link_delay(link_q),
       .time_i    (time_bus),
