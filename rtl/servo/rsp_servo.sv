@@ -341,10 +341,12 @@ module rsp_servo
 
   // STAGE 7B: EMITTED OFFSET
   // The pair mean and the multiplies are a cycle apart, and the slew of a large
-  // offset is negated here, away from the output mux.
+  // offset is negated here, away from the output mux. The offset is kept twice, one
+  // copy for each gain, to halve its fan-out into the partial products.
   logic               r_valid;
   action_e            r_action;
-  logic signed [31:0] r_e;
+  logic signed [31:0] r_e_kp;
+  logic signed [31:0] r_e_ki;
   logic signed [31:0] r_large_neg;
   logic        [47:0] r_tot_ns;
   ptp_time_t          r_origin;
@@ -352,19 +354,58 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) r_valid <= 1'b0;
-    else r_valid <= emit;
+    else r_valid <= emit && !time_set;
   end
 
   always_ff @(posedge clk) begin
     r_action <= emit_action;
-    r_e <= emit_e;
+    r_e_kp <= emit_e;
+    r_e_ki <= emit_e;
     r_large_neg <= -emit_large_ns;
     r_tot_ns <= s6_tot_ns;
     r_origin <= s6_carry.origin;
     r_rx <= s6_carry.rx;
   end
 
-  // STAGE 8: PARTIAL PRODUCTS, STEP ELAPSED TIME
+  // STAGE 8A: PARTIAL PRODUCTS
+  // Each 16 x 16 multiply is split by the bytes of its gain.
+  logic               p_valid;
+  action_e            p_action;
+  logic signed [24:0] p_kp_hi_hi;
+  logic signed [24:0] p_kp_hi_lo;
+  logic        [23:0] p_kp_lo_hi;
+  logic        [23:0] p_kp_lo_lo;
+  logic signed [24:0] p_ki_hi_hi;
+  logic signed [24:0] p_ki_hi_lo;
+  logic        [23:0] p_ki_lo_hi;
+  logic        [23:0] p_ki_lo_lo;
+  logic signed [31:0] p_large_neg;
+  logic        [47:0] p_tot_ns;
+  ptp_time_t          p_origin;
+  ptp_time_t          p_rx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) p_valid <= 1'b0;
+    else p_valid <= r_valid && !time_set;
+  end
+
+  always_ff @(posedge clk) begin
+    p_action    <= r_action;
+    p_kp_hi_hi  <= $signed(r_e_kp[31:16]) * $signed({1'b0, cfg.kp[15:8]});
+    p_kp_hi_lo  <= $signed(r_e_kp[31:16]) * $signed({1'b0, cfg.kp[7:0]});
+    p_kp_lo_hi  <= r_e_kp[15:0] * cfg.kp[15:8];
+    p_kp_lo_lo  <= r_e_kp[15:0] * cfg.kp[7:0];
+    p_ki_hi_hi  <= $signed(r_e_ki[31:16]) * $signed({1'b0, cfg.ki[15:8]});
+    p_ki_hi_lo  <= $signed(r_e_ki[31:16]) * $signed({1'b0, cfg.ki[7:0]});
+    p_ki_lo_hi  <= r_e_ki[15:0] * cfg.ki[15:8];
+    p_ki_lo_lo  <= r_e_ki[15:0] * cfg.ki[7:0];
+    p_large_neg <= r_large_neg;
+    p_tot_ns    <= r_tot_ns;
+    p_origin    <= r_origin;
+    p_rx        <= r_rx;
+  end
+
+  // STAGE 8B: PRODUCTS, STEP ELAPSED TIME
   logic               s8_valid;
   action_e            s8_action;
   logic signed [32:0] s8_kp_hi;
@@ -377,31 +418,29 @@ module rsp_servo
   logic signed [33:0] s8_tot_ns;
   ptp_time_t          s8_origin;
 
-  logic signed [15:0] e_hi;
-  logic        [15:0] e_lo;
   logic               tot_fits;
+  logic        [15:0] ki_lo_top;  // low product above its 16 dropped bits
 
-  assign e_hi = r_e[31:16];
-  assign e_lo = r_e[15:0];
-  assign tot_fits = (&r_tot_ns[47:29]) || !(|r_tot_ns[47:29]);
+  assign tot_fits  = (&p_tot_ns[47:29]) || !(|p_tot_ns[47:29]);
+  assign ki_lo_top = 16'(({p_ki_lo_hi, 8'h0} + 32'(p_ki_lo_lo)) >> 16);
 
   always_ff @(posedge clk) begin
     if (!rst_n) s8_valid <= 1'b0;
-    else s8_valid <= r_valid;
+    else s8_valid <= p_valid && !time_set;
   end
 
   always_ff @(posedge clk) begin
-    s8_action <= r_action;
-    s8_kp_hi <= e_hi * $signed({1'b0, cfg.kp});
-    s8_kp_lo <= e_lo * cfg.kp;
-    s8_ki_hi <= e_hi * $signed({1'b0, cfg.ki});
-    s8_ki_lo <= 16'((32'(e_lo) * 32'(cfg.ki)) >> 16);
-    s8_large_neg <= r_large_neg;
-    s8_elapsed <= {1'b0, time_i.ptp.ns} - {1'b0, r_rx.ns};
-    s8_sec_same <= (time_i.ptp.sec == r_rx.sec);
-    if (tot_fits) s8_tot_ns <= 34'(signed'(r_tot_ns));
-    else s8_tot_ns <= r_tot_ns[47] ? -34'sh0_2000_0000 : 34'sh0_2000_0000;
-    s8_origin <= r_origin;
+    s8_action <= p_action;
+    s8_kp_hi <= {p_kp_hi_hi, 8'h0} + 33'(p_kp_hi_lo);
+    s8_kp_lo <= {p_kp_lo_hi, 8'h0} + 32'(p_kp_lo_lo);
+    s8_ki_hi <= {p_ki_hi_hi, 8'h0} + 33'(p_ki_hi_lo);
+    s8_ki_lo <= ki_lo_top;
+    s8_large_neg <= p_large_neg;
+    s8_elapsed <= {1'b0, time_i.ptp.ns} - {1'b0, p_rx.ns};
+    s8_sec_same <= (time_i.ptp.sec == p_rx.sec);
+    if (tot_fits) s8_tot_ns <= 34'(signed'(p_tot_ns));
+    else s8_tot_ns <= p_tot_ns[47] ? -34'sh0_2000_0000 : 34'sh0_2000_0000;
+    s8_origin <= p_origin;
   end
 
   // STAGE 9: PRODUCTS, STEP SUM
@@ -420,7 +459,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s9_valid <= 1'b0;
-    else s9_valid <= s8_valid;
+    else s9_valid <= s8_valid && !time_set;
   end
 
   always_ff @(posedge clk) begin
@@ -448,7 +487,7 @@ module rsp_servo
 
   always_ff @(posedge clk) begin
     if (!rst_n) s10_pi <= 1'b0;
-    else s10_pi <= s9_valid && (s9_action == ACT_PI);
+    else s10_pi <= s9_valid && (s9_action == ACT_PI) && !time_set;
   end
 
   // The scaled step is saturated to 34 bits; any larger step ends at the limit anyway.
@@ -457,25 +496,37 @@ module rsp_servo
     else s10_delta <= ki_wide[48] ? {1'b1, 33'h0_0000_0001} : {1'b0, {33{1'b1}}};
   end
 
-  // STAGE 11: INTEGRATOR
-  logic signed [31:0] freq;
-  logic signed [31:0] freq_sub;
-  logic signed [35:0] freq_over;
-  logic signed [35:0] freq_under;
-  logic signed [35:0] limit_wide;
+  // STAGE 11: CLAMP BOUNDS
+  // freq - delta beyond +-limit is the same as freq beyond delta +-limit, so both bounds
+  // are formed here and the integrator below only compares and subtracts.
+  logic               rate_valid;
+  logic signed [31:0] rate_delta;  // used only within the limit, where it fits
+  logic signed [35:0] rate_upper;
+  logic signed [35:0] rate_lower;
+  logic signed [31:0] rate_limit;
 
-  assign limit_wide = {5'b0, cfg.freq_limit};
-  assign freq_sub   = freq - 32'(s10_delta);
-  assign freq_over  = 36'(freq) - 36'(s10_delta) - limit_wide;
-  assign freq_under = 36'(freq) - 36'(s10_delta) + limit_wide;
+  always_ff @(posedge clk) begin
+    if (!rst_n) rate_valid <= 1'b0;
+    else rate_valid <= s10_pi && !time_set;
+  end
+
+  always_ff @(posedge clk) begin
+    rate_delta <= 32'(s10_delta);
+    rate_upper <= 36'(s10_delta) + $signed({5'b0, cfg.freq_limit});
+    rate_lower <= 36'(s10_delta) - $signed({5'b0, cfg.freq_limit});
+    rate_limit <= $signed({1'b0, cfg.freq_limit});
+  end
+
+  // STAGE 12: INTEGRATOR
+  logic signed [31:0] freq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       freq <= '0;
-    end else if (s10_pi) begin
-      if (freq_over > 0) freq <= 32'(limit_wide);
-      else if (freq_under < 0) freq <= -32'(limit_wide);
-      else freq <= freq_sub;
+    end else if (rate_valid && !time_set) begin
+      if (36'(freq) > rate_upper) freq <= rate_limit;
+      else if (36'(freq) < rate_lower) freq <= -rate_limit;
+      else freq <= freq - rate_delta;
     end
   end
 
@@ -484,9 +535,9 @@ module rsp_servo
       slew_valid <= 1'b0;
       s10_step   <= 1'b0;
     end else begin
-      slew_valid <= s9_valid && (((s9_action == ACT_PI) && (s9_phase != '0))
+      slew_valid <= s9_valid && !time_set && (((s9_action == ACT_PI) && (s9_phase != '0))
           || ((s9_action == ACT_LARGE) && (s9_large_neg != '0)));
-      s10_step <= s9_valid && (s9_action == ACT_STEP);
+      s10_step <= s9_valid && (s9_action == ACT_STEP) && !time_set;
     end
   end
 
@@ -519,9 +570,9 @@ module rsp_servo
       s12_step  <= 1'b0;
       set_valid <= 1'b0;
     end else begin
-      s11_step  <= s10_step;
-      s12_step  <= s11_step;
-      set_valid <= s12_step;
+      s11_step  <= s10_step && !time_set;
+      s12_step  <= s11_step && !time_set;
+      set_valid <= s12_step && !time_set;
     end
   end
 
@@ -547,10 +598,10 @@ module rsp_servo
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_busy <= 1'b0;
+    end else if (time_set) begin
+      step_busy <= 1'b0;
     end else if (emit && (emit_action == ACT_STEP)) begin
       step_busy <= 1'b1;
-    end else if (set_valid) begin
-      step_busy <= 1'b0;
     end
   end
 
@@ -581,10 +632,10 @@ module rsp_servo
         offset_ns <= (emit_action == ACT_PI) ? 32'(emit_e[31:16]) : emit_large_ns;
       end
       evt.sample  <= s6_valid && !step_busy;
-      evt.pair    <= emit && emit_pair;
+      evt.pair    <= emit && emit_pair && !time_set;
       evt.fu_lost <= fu_lost;
-      evt.large_offset   <= emit && (emit_action == ACT_LARGE);
-      evt.step    <= emit && (emit_action == ACT_STEP);
+      evt.large_offset <= emit && (emit_action == ACT_LARGE) && !time_set;
+      evt.step    <= emit && (emit_action == ACT_STEP) && !time_set;
       evt.bad_origin <= sample_bad && cfg.enable;
     end
   end

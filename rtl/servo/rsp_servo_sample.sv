@@ -52,7 +52,7 @@ module rsp_servo_sample
   // on every candidate record, which is safe because a port's stale records all come
   // before its first fresh one, and nothing is valid in between.
   logic          [NUM_GMII-1:0] out_valid;
-  servo_sample_t                out_sample[NUM_GMII];
+  servo_sample_t                out_sample                  [NUM_GMII];
   logic          [NUM_GMII-1:0] out_bad;
   logic          [NUM_GMII-1:0] out_take;
   logic          [NUM_GMII-1:0] out_load;  // data registers

@@ -134,6 +134,12 @@ module rsp_timebase
       end else begin
         ptp_inc <= inc + (IncW'(extra) << SlewShift);
       end
+
+      // A set drops the slew steps already on their way to the counter as well.
+      if (set_ok) begin
+        extra   <= '0;
+        ptp_inc <= inc;
+      end
     end
   end
 
@@ -269,6 +275,9 @@ module rsp_timebase
         ptp_wrap       <= 1'b0;
         ptp_sec        <= ctl.set_time.sec;
         ptp_ns_out     <= ctl.set_time.ns;
+        inc_high       <= inc[FracW-1:FracHalfW];
+        inc_int        <= inc[IncW-1:FracW];
+        ptp_int        <= inc[IncW-1:FracW];
       end
       set_seen <= set_ok;
     end

@@ -119,6 +119,8 @@ module tb;
   int got_pairs = 0;
   int got_large = 0;
   int got_lost = 0;
+  int got_samples = 0;
+  int got_bad = 0;
   int dump_fd = 0;
 
   task automatic check(bit ok, string what);
@@ -219,7 +221,7 @@ module tb;
   // A stamp taken earlier can be given, with the grandmaster time of its cycle.
   task automatic send_sync(int port, int seq, real noise_ns, bit two_step, logic [63:0] gm,
                            bit to_model, bit follow_on_other = 0, bit early = 0,
-                           ts_t stamp = '0, real stamp_gm_ns = 0.0);
+                           ts_t stamp = '0, real stamp_gm_ns = 0.0, bit bad_origin = 0);
     ts_t rx_ts;
     real gm_ns;
     real origin_total;
@@ -244,6 +246,7 @@ module tb;
     corr = longint'((path_delay(port) - link_ns(port) + (origin_total - origin_floor) + noise_ns)
                     * 65536.0);
     corr_sync = two_step ? corr / 3 : corr;
+    if (bad_origin) origin_ns += NsPerSec;
 
     drv_rec[port] = '0;
     drv_rec[port].port = port_t'(port);
@@ -298,6 +301,8 @@ module tb;
       if (evt.pair) got_pairs++;
       if (evt.large_offset) got_large++;
       if (evt.fu_lost) got_lost++;
+      if (evt.sample) got_samples++;
+      if (evt.bad_origin) got_bad++;
     end
   end
 
@@ -539,6 +544,118 @@ module tb;
                                                  error));
   endtask
 
+  // Syncs and Follow_Ups of this node's own identity are ignored, also with ANY_GM.
+  task automatic test_own_clock();
+    int samples_before;
+    int lost_before;
+    samples_before = got_samples;
+    lost_before = got_lost;
+    cfg.any_gm = 1'b1;
+    send_sync(0, 710, 0.0, 0, OwnClockId, 0);
+    send_sync(1, 711, 0.0, 1, OwnClockId, 0);
+    send_sync(1, 712, 0.0, 1, OwnClockId, 0);
+    settle_interval(80);
+    compare_outputs("own Syncs");
+    check(got_samples == samples_before, $sformatf("own Syncs: %0d samples, none expected",
+                                                   got_samples - samples_before));
+    check(got_lost == lost_before, "own two-step Syncs never pending");
+    cfg.any_gm = 1'b0;
+  endtask
+
+  // An origin of 10^9 ns or more never steps, is counted, and the next good Sync steps.
+  task automatic test_bad_origin();
+    real error;
+    reset_all();
+    got_steps = 0;
+    got_bad = 0;
+    got_samples = 0;
+    send_sync(0, 950, 0.0, 0, GmIdentity, 0, 0, 0, '0, 0.0, 1);
+    repeat (Window + 40) @(negedge clk);
+    check(got_bad == 1 && got_steps == 0 && !sts.acquired && got_samples == 0,
+          $sformatf("bad one-step origin: %0d counted, %0d steps", got_bad, got_steps));
+    send_sync(1, 951, 0.0, 1, GmIdentity, 0, 0, 0, '0, 0.0, 1);
+    repeat (Window + 40) @(negedge clk);
+    check(got_bad == 2 && got_steps == 0 && !sts.acquired && got_samples == 0,
+          $sformatf("bad Follow_Up origin: %0d counted, %0d steps", got_bad, got_steps));
+    check(u_dut.u_sample.g_port[1].pend_valid == 1'b0, "bad Follow_Up empties the pending Sync");
+    send_sync(0, 952, 0.0, 0, GmIdentity, 0);
+    repeat (40) @(negedge clk);
+    error = local_minus_gm();
+    check(got_steps == 1 && got_bad == 2, "the next good Sync steps");
+    check(error > -3.0 && error < 3.0, $sformatf("step after a bad origin within 3 ns, off by %0.2f ns",
+                                                 error));
+    check(got_slews.size() == 0, "no slew from a refused origin");
+  endtask
+
+  // A software set while a sample is anywhere in the servo. Nothing of it may reach the time
+  // base after the set, and the time counts on from the value written exactly as it does
+  // with nothing in flight.
+  localparam int SetSettle = 21;  // cycles from the set pulse to the time read
+
+  task automatic set_time_now(int delay, bit send, real noise, int seq, output longint after);
+    longint target;
+    ptp_time_t value;
+    int slews_at_set;
+    longint freq_at_set;
+    target = longint'(gm_now()) + 1000;
+    value.sec = 48'(Sec0 + target / NsPerSec);
+    value.ns = 32'(target % NsPerSec);
+    sw_ctl.set_time = value;
+    repeat (2) @(negedge clk);
+    if (send) send_sync(seq % 2, seq, noise, 0, GmIdentity, 0);
+    repeat (delay) @(negedge clk);
+    sw_ctl.set = 1'b1;
+    @(negedge clk);
+    sw_ctl.set = 1'b0;
+    slews_at_set = got_slews.size();
+    freq_at_set = longint'(freq);
+    repeat (SetSettle - 1) @(negedge clk);
+    after = (longint'(time_bus.ptp.sec) - longint'(value.sec)) * NsPerSec
+        + longint'(time_bus.ptp.ns) - longint'(value.ns);
+    check(got_slews.size() == slews_at_set, $sformatf(
+          "set %0d cycles after a Sync: %0d slews after the set", delay,
+          got_slews.size() - slews_at_set));
+    check(longint'(freq) == freq_at_set, $sformatf(
+          "set %0d cycles after a Sync: freq_adj moved after the set", delay));
+    check(!sts.slewing, $sformatf("set %0d cycles after a Sync: time base still slewing", delay));
+    check(!u_dut.step_busy, $sformatf("set %0d cycles after a Sync: no step left", delay));
+  endtask
+
+  task automatic test_set_flush();
+    longint base;
+    longint after;
+    reset_all();
+    got_steps = 0;
+    send_sync(0, 900, 0.0, 0, GmIdentity, 0);
+    repeat (Window + 40) @(negedge clk);
+    check(got_steps == 1, "acquired before the set cases");
+    set_time_now(0, 0, 0.0, 0, base);
+    check(base >= 40 && base <= 52, $sformatf("time %0d ns after the set with nothing in flight",
+                                              base));
+    for (int delay = 0; delay < 20; delay++) begin
+      set_time_now(delay, 1, 300.0, 910 + 2 * delay, after);
+      check(after >= base - 1 && after <= base + 1, $sformatf(
+            "set %0d cycles after a small offset: %0d ns after the set, %0d expected", delay,
+            after, base));
+      set_time_now(delay, 1, 40_000.0, 911 + 2 * delay, after);
+      check(after >= base - 1 && after <= base + 1, $sformatf(
+            "set %0d cycles after a large offset: %0d ns after the set, %0d expected", delay,
+            after, base));
+    end
+
+    // The servo's own step on its way to the time base is dropped by a software set.
+    for (int delay = 0; delay < 24; delay++) begin
+      reset_all();
+      set_time_now(delay, 1, 0.0, 980 + delay, after);
+      check(after >= base - 1 && after <= base + 1, $sformatf(
+            "set %0d cycles after a first Sync: %0d ns after the set, %0d expected", delay,
+            after, base));
+      repeat (Window + 40) @(negedge clk);
+      check(sts.acquired && !u_dut.step_busy, $sformatf(
+            "set %0d cycles after a first Sync: acquired, no step left", delay));
+    end
+  endtask
+
   initial begin
     string dump;
     if ($value$plusargs("dump=%s", dump)) begin
@@ -552,6 +669,7 @@ module tb;
     test_large();
     test_long_path();
     test_rate_change();
+    test_own_clock();
     check(got_pairs == exp_pairs, $sformatf("%0d pairs, expected %0d", got_pairs, exp_pairs));
     check(got_large == exp_large, $sformatf("%0d large, expected %0d", got_large, exp_large));
     check(got_steps == exp_steps, $sformatf("%0d steps, expected %0d", got_steps, exp_steps));
@@ -563,6 +681,8 @@ module tb;
     end
     test_first_pair(0, 0, 1);
     test_first_pair(1, 0, 1);
+    test_bad_origin();
+    test_set_flush();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
