@@ -270,6 +270,7 @@ package rsp_pkg;
     logic [31:0] resp_missed;
     logic [31:0] two_step;
     logic [31:0] resp_sent;
+    logic [31:0] multi_resp;   // exchanges with a second matching Pdelay_Resp
   } pdelay_port_sts_t;
 
   typedef struct packed {

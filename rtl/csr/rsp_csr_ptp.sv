@@ -71,6 +71,7 @@ module rsp_csr_ptp
         REG_PD_RESP_MISSED[7:0]: rdata = port_sts.resp_missed;
         REG_PD_TWO_STEP[7:0]: rdata = port_sts.two_step;
         REG_PD_RESP_SENT[7:0]: rdata = port_sts.resp_sent;
+        REG_PD_MULTI_RESP[7:0]: rdata = port_sts.multi_resp;
         default: hit = 1'b0;
       endcase
     end else begin

@@ -84,6 +84,9 @@ module rsp_pdelay
   logic     [NUM_GMII-1:0]               resp_pend;
   answer_t  [NUM_GMII-1:0]               answer;
   logic     [NUM_GMII-1:0][        47:0] node_addr;
+  logic     [NUM_GMII-1:0][        63:0] req_clock;
+  logic     [NUM_GMII-1:0][        63:0] resp_clock;
+  logic     [NUM_GMII-1:0]               commit;  // a good sample enters the filter
   logic     [NUM_GMII-1:0]               req_start;
   logic     [NUM_GMII-1:0]               resp_start;
   logic     [NUM_GMII-1:0]               req_done;
@@ -109,6 +112,8 @@ module rsp_pdelay
       .resp_pend (resp_pend),
       .answer    (answer),
       .node_addr (node_addr),
+      .req_clock (req_clock),
+      .resp_clock(resp_clock),
       .req_start (req_start),
       .resp_start(resp_start),
       .req_done  (req_done),
@@ -160,49 +165,73 @@ module rsp_pdelay
     logic      [   CORR_W-1:0] corr_fu;
     ptp_time_t                 t2;
     ptp_time_t                 t3;
-    logic      [PORT_ID_W-1:0] own_id;
+    logic      [         63:0] ex_clock;  // identity that the exchange's request carries
+    logic      [PORT_ID_W-1:0] ex_id;
+    logic      [PORT_ID_W-1:0] resp_src;  // sender of the exchange's first Pdelay_Resp
+    logic                      resp_seen;
+    logic                      multi;  // a second matching Pdelay_Resp came
     logic                      enabled;
     logic                      open;  // an exchange waits for something
     logic                      match;
+    logic                      resp_match;
     logic                      resp_in;
+    logic                      second;
     logic                      fu_in;
     logic                      req_in;
-    logic                      tick_miss;
     logic                      wb_here;
-    logic                      wb_bad;
+    logic                      wb_use;
+    logic                      wb_now;  // result of the exchange in progress
+    logic                      wb_late;  // result of the exchange closed at the last tick
+    logic                      in_calc;
+    logic                      discard;  // result in the pipeline dropped by ENABLE
+    logic                      late;
+    logic                      late_multi;
+    logic                      held;
+    logic      [ SAMPLE_W-1:0] held_sample;
+    logic      [ SAMPLE_W-1:0] held_filt;
+    logic                      result_ok;  // good result of the exchange in progress
+    logic                      close_good;
+    logic                      close_miss;
+    logic                      go_late;
+    logic                      miss;
+    logic      [ SAMPLE_W-1:0] commit_sample;
+    logic      [ SAMPLE_W-1:0] commit_filt;
     logic      [    MissW-1:0] miss_run;
     logic      [    MissW-1:0] miss_next;
     logic      [    MissW-1:0] limit;
-    logic      [          1:0] miss_add;
     logic      [ SAMPLE_W-1:0] sample;
     logic      [         31:0] count_req_sent;
     logic      [         31:0] count_resp_rcvd;
     logic      [         31:0] count_resp_missed;
     logic      [         31:0] count_two_step;
     logic      [         31:0] count_resp_sent;
+    logic      [         31:0] count_multi;
 
     assign node_addr[p] = active[p].node_addr;
-    assign own_id = port_identity(active[p].node_addr, port_t'(p));
+    assign resp_clock[p] = clock_identity(active[p]);
+    assign req_clock[p] = ex_clock;
+    assign ex_id = port_identity(ex_clock, port_t'(p));
     assign enabled = pcfg.enable[p];
     assign open = (state == EX_WAIT) || (state == EX_FOLLOW) || (state == EX_READY);
 
     // Record matching
-    assign match = (rec[p].seq_id == seq) && (rec[p].req_port_id == own_id);
+    assign match = (rec[p].seq_id == seq) && (rec[p].req_port_id == ex_id);
     assign req_in = rec_take[p] && enabled && active[p].enable &&
         (rec[p].msg_type == PTP_PDELAY_REQ);
-    assign resp_in = rec_take[p] && (state == EX_WAIT) && match &&
-        (rec[p].msg_type == PTP_PDELAY_RESP);
+    assign resp_match = rec_take[p] && match && (rec[p].msg_type == PTP_PDELAY_RESP);
+    assign resp_in = resp_match && (state == EX_WAIT);
+    assign second = resp_match && resp_seen && !multi && enabled && !tick;
     assign fu_in = rec_take[p] && (state == EX_FOLLOW) && match &&
-        (rec[p].msg_type == PTP_PDELAY_RESP_FU);
+        (rec[p].msg_type == PTP_PDELAY_RESP_FU) && (rec[p].src_port_id == resp_src);
 
     // Exchange
     assign calc_ready[p] = (state == EX_READY) && t1_valid;
-    assign tick_miss = tick && enabled && (open || (state == EX_LOST)) && !issue[p];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         state       <= EX_IDLE;
         seq         <= '1;
+        ex_clock    <= '0;
         t1_valid    <= 1'b0;
         req_pend[p] <= 1'b0;
       end else if (!enabled) begin
@@ -214,6 +243,7 @@ module rsp_pdelay
         if (active[p].enable) begin
           state       <= EX_WAIT;
           seq         <= seq + 1'b1;
+          ex_clock    <= clock_identity(active[p]);
           req_pend[p] <= 1'b1;
         end else begin
           state       <= EX_IDLE;
@@ -243,6 +273,7 @@ module rsp_pdelay
         t1 <= req_ts_i[p].ts.res[META_TS_W-1:0];
       end
       if (resp_in) begin
+        resp_src  <= rec[p].src_port_id;
         t4        <= rec[p].rx_ts.res[META_TS_W-1:0];
         two_step  <= rec[p].two_step;
         corr_resp <= rec[p].correction;
@@ -289,12 +320,72 @@ module rsp_pdelay
       end
     end
 
-    // Link delay and its valid flag
+    // Second responders and held results
+    // A good sample waits for the tick that ends its exchange, so that a second
+    // Pdelay_Resp arriving after it can still keep it out of the filter. The filter
+    // does not move in between, because a port commits one sample per exchange.
     assign wb_here = wb_valid && (wb_port == port_t'(p));
-    assign wb_bad = wb_here && !wb_ok;
+    assign wb_use = wb_here && enabled && !discard;
+    assign wb_now = wb_use && !late;
+    assign wb_late = wb_use && late;
+    assign result_ok = held || (wb_now && wb_ok);
+    assign close_good = tick && enabled && (state == EX_DONE) && !multi && result_ok;
+    assign close_miss = tick && enabled &&
+        ((open && !issue[p]) || (state == EX_LOST) || ((state == EX_DONE) && multi && result_ok));
+    assign go_late = tick && enabled && (((state == EX_DONE) && in_calc && !wb_here) || issue[p]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_calc <= 1'b0;
+        discard <= 1'b0;
+      end else begin
+        if (issue[p]) in_calc <= 1'b1;
+        else if (wb_here) in_calc <= 1'b0;
+        if (wb_here) discard <= 1'b0;
+        else if (!enabled && in_calc) discard <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        resp_seen  <= 1'b0;
+        multi      <= 1'b0;
+        held       <= 1'b0;
+        late       <= 1'b0;
+        late_multi <= 1'b0;
+      end else if (!enabled) begin
+        resp_seen <= 1'b0;
+        multi     <= 1'b0;
+        held      <= 1'b0;
+        late      <= 1'b0;
+      end else if (tick) begin
+        resp_seen  <= 1'b0;
+        multi      <= 1'b0;
+        held       <= 1'b0;
+        late       <= go_late;
+        late_multi <= multi;
+      end else begin
+        if (resp_in) resp_seen <= 1'b1;
+        if (second) multi <= 1'b1;
+        if (wb_now && wb_ok) held <= 1'b1;
+        if (wb_here) late <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wb_now && wb_ok) begin
+        held_sample <= wb_sample;
+        held_filt   <= wb_filt;
+      end
+    end
+
+    // Link delay and its valid flag
+    assign commit[p] = close_good || (wb_late && wb_ok && !late_multi);
+    assign commit_sample = held ? held_sample : wb_sample;
+    assign commit_filt = held ? held_filt : wb_filt;
+    assign miss = close_miss || (wb_now && !wb_ok) || (wb_late && (!wb_ok || late_multi));
     assign limit = (pcfg.lost_limit == '0) ? MissW'(1) : pcfg.lost_limit;
-    assign miss_add = 2'(tick_miss) + 2'(wb_bad);
-    assign miss_next = (miss_run > ~MissW'(miss_add)) ? '1 : miss_run + MissW'(miss_add);
+    assign miss_next = (&miss_run) ? miss_run : miss_run + 1'b1;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -305,12 +396,12 @@ module rsp_pdelay
       end else if (!enabled) begin
         valid[p] <= 1'b0;
         miss_run <= '0;
-      end else if (wb_here && wb_ok) begin
+      end else if (commit[p]) begin
         valid[p] <= 1'b1;
         miss_run <= '0;
-        filt[p]  <= wb_filt;
-        sample   <= wb_sample;
-      end else if (miss_add != '0) begin
+        filt[p]  <= commit_filt;
+        sample   <= commit_sample;
+      end else if (miss) begin
         miss_run <= miss_next;
         if (miss_next >= limit) begin
           valid[p] <= 1'b0;
@@ -319,21 +410,47 @@ module rsp_pdelay
     end
 
     // Counters
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count_req_sent    <= '0;
-        count_resp_rcvd   <= '0;
-        count_resp_missed <= '0;
-        count_two_step    <= '0;
-        count_resp_sent   <= '0;
-      end else begin
-        count_req_sent    <= count_req_sent + 32'(req_done[p]);
-        count_resp_rcvd   <= count_resp_rcvd + 32'(resp_in);
-        count_resp_missed <= count_resp_missed + 32'(miss_add);
-        count_two_step    <= count_two_step + 32'(resp_in && rec[p].two_step);
-        count_resp_sent   <= count_resp_sent + 32'(resp_done[p]);
-      end
-    end
+    rsp_event_counter u_req_sent (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .event_in(req_done[p]),
+        .value   (count_req_sent)
+    );
+
+    rsp_event_counter u_resp_rcvd (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .event_in(resp_in),
+        .value   (count_resp_rcvd)
+    );
+
+    rsp_event_counter u_resp_missed (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .event_in(miss),
+        .value   (count_resp_missed)
+    );
+
+    rsp_event_counter u_two_step (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .event_in(resp_in && rec[p].two_step),
+        .value   (count_two_step)
+    );
+
+    rsp_event_counter u_resp_sent (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .event_in(resp_done[p]),
+        .value   (count_resp_sent)
+    );
+
+    rsp_event_counter u_multi (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .event_in(second),
+        .value   (count_multi)
+    );
 
     assign psts.port[p] = '{
             delay: filt[p],
@@ -342,7 +459,8 @@ module rsp_pdelay
             resp_rcvd: count_resp_rcvd,
             resp_missed: count_resp_missed,
             two_step: count_two_step,
-            resp_sent: count_resp_sent
+            resp_sent: count_resp_sent,
+            multi_resp: count_multi
         };
   end
 

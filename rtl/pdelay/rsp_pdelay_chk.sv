@@ -15,6 +15,7 @@ module rsp_pdelay_chk
     input logic    [NUM_PORTS-1:0] ptp_ready,
     input logic    [ NUM_GMII-1:0] issue,
     input logic    [ NUM_GMII-1:0] valid,
+    input logic    [ NUM_GMII-1:0] commit,
     input logic                    wb_valid,
     input port_t                   wb_port,
     input logic                    wb_ok
@@ -77,11 +78,12 @@ module rsp_pdelay_chk
     assert property (@(posedge clk) disable iff (!rst_n) issue[p] |=> !issue[p] [* PipeDepth]);
 
     a_valid_from_sample :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        valid[p]
-    ) |-> $past(
-        wb_valid && wb_ok && wb_port == port_t'(p)
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(valid[p]) |-> $past(commit[p]));
+
+    // A sample commits at a tick or with its own late result, and only a good one.
+    a_commit_good :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit[p] && wb_valid && wb_port == port_t'(p) |-> wb_ok);
   end
 
 endmodule
@@ -99,6 +101,7 @@ bind rsp_pdelay rsp_pdelay_chk u_pdelay_chk (
     .ptp_ready   (ptp_ready),
     .issue       (issue),
     .valid       (valid),
+    .commit      (commit),
     .wb_valid    (wb_valid),
     .wb_port     (wb_port),
     .wb_ok       (wb_ok)

@@ -12,6 +12,8 @@ module rsp_pdelay_gen
     input  logic    [NUM_GMII-1:0]       resp_pend,
     input  answer_t [NUM_GMII-1:0]       answer,
     input  logic    [NUM_GMII-1:0][47:0] node_addr,
+    input  logic    [NUM_GMII-1:0][63:0] req_clock,   // identity of each port's exchange
+    input  logic    [NUM_GMII-1:0][63:0] resp_clock,  // identity of each port's active set
     output logic    [NUM_GMII-1:0]       req_start,   // the pending request was taken
     output logic    [NUM_GMII-1:0]       resp_start,
     output logic    [NUM_GMII-1:0]       req_done,    // its last word left
@@ -31,6 +33,7 @@ module rsp_pdelay_gen
     logic                 resp;
     port_t                port;
     logic [47:0]          src;
+    logic [63:0]          clock;
     logic [15:0]          seq;
     logic [7:0]           domain;
     logic [CORR_W-1:0]    corr;
@@ -85,16 +88,19 @@ module rsp_pdelay_gen
   answer_t        pick_answer;
   logic    [15:0] pick_seq;
   logic    [47:0] pick_addr;
+  logic    [63:0] pick_clock;
 
   always_comb begin
     pick_answer = '0;
     pick_seq    = '0;
     pick_addr   = '0;
+    pick_clock  = '0;
     for (int p = 0; p < NUM_GMII; p++) begin
       if (pick_port == port_t'(p)) begin
         pick_answer = answer[p];
         pick_seq    = req_seq[p];
         pick_addr   = node_addr[p];
+        pick_clock  = pick_resp ? resp_clock[p] : req_clock[p];
       end
     end
   end
@@ -104,6 +110,7 @@ module rsp_pdelay_gen
       frame.resp   <= pick_resp;
       frame.port   <= pick_port;
       frame.src    <= pick_addr;
+      frame.clock  <= pick_clock;
       frame.seq    <= pick_resp ? pick_answer.seq : pick_seq;
       frame.domain <= pick_resp ? pick_answer.domain : 8'h00;
       frame.corr   <= pick_resp ? pick_answer.corr : '0;
@@ -146,7 +153,7 @@ module rsp_pdelay_gen
     16'h0000,  // flagField
     frame.corr,
     32'h0000_0000,
-    port_identity(frame.src, frame.port),
+    port_identity(frame.clock, frame.port),
     frame.seq,
     8'h05,  // controlField
     8'h7F,  // logMessageInterval

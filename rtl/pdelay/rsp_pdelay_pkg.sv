@@ -42,10 +42,10 @@ package rsp_pdelay_pkg;
     ptp_time_t            t3;         // responseOriginTimestamp of a two-step peer
   } calc_in_t;
 
-  // Identity of a port: EUI-64 from the node address, port number from 1
-  function automatic logic [PORT_ID_W-1:0] port_identity(input logic [47:0] addr,
+  // Identity of a port: its clock identity, port number from 1
+  function automatic logic [PORT_ID_W-1:0] port_identity(input logic [63:0] clock,
                                                          input port_t port);
-    return {addr[47:24], 16'hFFFE, addr[23:0], 13'd0, port + 3'd1};
+    return {clock, 13'd0, port + 3'd1};
   endfunction
 
 endpackage

@@ -376,7 +376,7 @@ module tb;
     expect_error(0, 16'h4FFC, "PTP units end");
     expect_error(0, 16'h4014, "hole in peer delay block");
     expect_error(1, 16'h40FC, "past peer delay block");
-    expect_error(0, pd_reg(2, 16'h001C), "hole in peer delay port block");
+    expect_error(0, pd_reg(6, 16'h001C), "past the last peer delay port");
     expect_error(0, pd_reg(6, REG_PD_DELAY), "peer delay port 6");
     expect_error(0, 16'hFFFC, "top of space");
     // writes to read-only registers are ignored without error

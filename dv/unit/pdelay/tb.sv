@@ -17,7 +17,9 @@ module tb;
     EX_ONE_STEP,
     EX_TWO_STEP,
     EX_T1_LATE,     // t1 reported after the response
-    EX_DUPLICATE,   // a second response follows the good one
+    EX_DUPLICATE,   // a second response, from another responder, follows the first
+    EX_ID_CHANGE,   // the port's clock identity is committed anew during the exchange
+    EX_FU_OTHER,    // a follow-up from another responder comes first
     EX_EDGE,        // sample at the ends of its range
     EX_NO_RESP,
     EX_WRONG_SEQ,
@@ -135,7 +137,8 @@ module tb;
   endfunction
 
   function automatic bytes_t expected_frame(input bit resp, input int port,
-                                            input logic [47:0] addr, input logic [15:0] seq,
+                                            input logic [47:0] addr, input logic [63:0] clock,
+                                            input logic [15:0] seq,
                                             input logic [7:0] domain, input logic [63:0] corr,
                                             input logic [79:0] req_id);
     bytes_t f;
@@ -148,7 +151,7 @@ module tb;
     f = {f, be(16'h0000, 2)};                // flagField, twoStepFlag clear
     f = {f, be(resp ? corr : 64'h0, 8)};     // correctionField
     f = {f, be(32'h0, 4)};
-    f = {f, be(addr[47:24], 3), 8'hFF, 8'hFE, be(addr[23:0], 3)};  // clockIdentity
+    f = {f, be(clock, 8)};                   // clockIdentity
     f = {f, be(16'(port + 1), 2)};           // portNumber
     f = {f, be(seq, 2)};                     // sequenceId
     f.push_back(8'h05);                      // controlField
@@ -158,8 +161,14 @@ module tb;
     return f;
   endfunction
 
-  function automatic logic [79:0] identity(input logic [47:0] addr, input int port);
-    return {addr[47:24], 16'hFFFE, addr[23:0], 16'(port + 1)};
+  // Clock identity of a port's set: its own value, or the EUI-64 of its address when zero.
+  function automatic logic [63:0] clock_of(input cfg_port_t set);
+    if (set.clock_id != '0) return set.clock_id;
+    return {set.node_addr[47:24], 16'hFFFE, set.node_addr[23:0]};
+  endfunction
+
+  function automatic logic [79:0] identity(input logic [63:0] clock, input int port);
+    return {clock, 16'(port + 1)};
   endfunction
 
   // STIMULUS QUEUES
@@ -213,6 +222,10 @@ module tb;
   int unsigned m_missed      [NUM_GMII];
   int unsigned m_two_step    [NUM_GMII];
   int unsigned m_resp_sent   [NUM_GMII];
+  int unsigned m_multi       [NUM_GMII];
+  logic [63:0] ex_clock      [NUM_GMII];  // identity the exchange's request carried
+  longint      id_change_due [NUM_GMII];
+  int          id_changes = 0;
   longint      last_resp_eof [NUM_GMII];
   logic [15:0] m_seq         [NUM_GMII];
   bit          ex_open       [NUM_GMII];
@@ -230,6 +243,7 @@ module tb;
     ex_open[port] = 0;
     if (ex.aborted) return;
     if (ex.counts_resp) m_resp_rcvd[port]++;
+    if (ex.kind == EX_DUPLICATE) m_multi[port]++;
     if (ex.counts_resp && ex.two_step) m_two_step[port]++;
     if (ex.good) begin
       longint diff;
@@ -277,6 +291,9 @@ module tb;
     check(s.two_step == m_two_step[port],
           $sformatf("%s port %0d two-step %0d, model %0d", when, port, s.two_step,
                     m_two_step[port]));
+    check(s.multi_resp == m_multi[port],
+          $sformatf("%s port %0d second responses %0d, model %0d", when, port, s.multi_resp,
+                    m_multi[port]));
     if (cycle - last_resp_eof[port] > 3) begin
       check(s.resp_sent == m_resp_sent[port],
             $sformatf("%s port %0d answers sent %0d, model %0d", when, port, s.resp_sent,
@@ -295,10 +312,12 @@ module tb;
 
   function automatic ex_kind_e draw_kind();
     if ($urandom_range(99) >= fault_percent) begin
-      case ($urandom_range(9))
+      case ($urandom_range(11))
         0: return EX_T1_LATE;
         1: return EX_DUPLICATE;
         2: return EX_EDGE;
+        3: return EX_ID_CHANGE;
+        4: return EX_FU_OTHER;
         default: return ($urandom_range(99) < two_step_percent) ? EX_TWO_STEP : EX_ONE_STEP;
       endcase
     end
@@ -363,7 +382,8 @@ module tb;
     end
 
     two = (kind == EX_TWO_STEP) || (kind == EX_NO_FU) || (kind == EX_SECONDS) ||
-        ((kind == EX_EDGE || kind == EX_DUPLICATE || kind == EX_T1_LATE) && $urandom_range(1));
+        (kind == EX_FU_OTHER) || ((kind == EX_EDGE || kind == EX_DUPLICATE || kind == EX_T1_LATE ||
+                                   kind == EX_ID_CHANGE) && $urandom_range(1));
     corr_fu = '0;
     t2 = '0;
     t3 = '0;
@@ -398,9 +418,11 @@ module tb;
     t4 = 48'(longint'(t1) + twice + turn);
 
     ex.two_step = two;
-    ex.good = kind inside {EX_ONE_STEP, EX_TWO_STEP, EX_T1_LATE, EX_DUPLICATE, EX_EDGE};
+    ex.good = kind inside {EX_ONE_STEP, EX_TWO_STEP, EX_T1_LATE, EX_EDGE, EX_ID_CHANGE} ||
+        (kind == EX_FU_OTHER && $urandom_range(1));
     ex.counts_resp = kind inside {EX_ONE_STEP, EX_TWO_STEP, EX_T1_LATE, EX_DUPLICATE, EX_EDGE,
-                                  EX_NO_FU, EX_NO_T1, EX_RANGE, EX_SECONDS, EX_TURN_WIDE};
+                                  EX_NO_FU, EX_NO_T1, EX_RANGE, EX_SECONDS, EX_TURN_WIDE,
+                                  EX_ID_CHANGE, EX_FU_OTHER};
     ex.sample = int'(twice >>> 1);
 
     // Schedule
@@ -412,7 +434,7 @@ module tb;
 
     r = base_rec(port, PTP_PDELAY_RESP);
     r.seq_id = seq;
-    r.req_port_id = identity(active[port].node_addr, port);
+    r.req_port_id = identity(ex_clock[port], port);
     r.two_step = two;
     r.correction = corr_resp;
     r.timestamp = two ? 80'(t2) : 80'($urandom);  // requestReceiptTimestamp is zero in one-step
@@ -427,21 +449,34 @@ module tb;
       fu_due = resp_due + 10;
     end
     if (kind != EX_NO_RESP && kind != EX_LATE) schedule_rec(port, resp_due, r);
-    if (kind == EX_DUPLICATE) begin
-      r.correction = corr_resp + 64'd65536;
-      r.two_step = 1'b0;
-      schedule_rec(port, resp_due + $urandom_range(1, 100), r);
-    end
-
+    if (kind == EX_ID_CHANGE) id_change_due[port] = cycle + $urandom_range(1, resp_due - cycle);
     sends_fu = two && (kind != EX_NO_FU || $urandom_range(1));
     if (sends_fu) begin
       ptp_rec_t f;
       f = base_rec(port, PTP_PDELAY_RESP_FU);
+      f.src_port_id = r.src_port_id;
       f.seq_id = (kind == EX_NO_FU) ? seq - 16'd1 : seq;
-      f.req_port_id = identity(active[port].node_addr, port);
+      f.req_port_id = identity(ex_clock[port], port);
       f.correction = corr_fu;
       f.timestamp = 80'(t3);
-      schedule_rec(port, fu_due, f);
+      if (kind == EX_FU_OTHER) begin
+        ptp_rec_t other;
+        other = f;
+        other.src_port_id[$urandom_range(79)] ^= 1'b1;
+        other.correction = corr_fu + 64'd65536;
+        schedule_rec(port, fu_due, other);
+        if (ex.good) schedule_rec(port, fu_due + $urandom_range(1, 100), f);
+      end else begin
+        schedule_rec(port, fu_due, f);
+      end
+    end
+    if (kind == EX_DUPLICATE) begin
+      r = base_rec(port, PTP_PDELAY_RESP);
+      r.seq_id = seq;
+      r.req_port_id = identity(ex_clock[port], port);
+      r.correction = corr_resp + 64'd65536;
+      r.rx_ts.res[47:0] = t4;
+      schedule_rec(port, (sends_fu ? fu_due : resp_due) + $urandom_range(1, 100), r);
     end
 
     ex_cur[port] = ex;
@@ -453,7 +488,7 @@ module tb;
     ptp_rec_t r;
     r = base_rec(port, PTP_PDELAY_RESP);
     r.seq_id = ex.seq;
-    r.req_port_id = identity(active[port].node_addr, port);
+    r.req_port_id = identity(ex_clock[port], port);
     r.correction = 64'd1000;
     schedule_rec(port, cycle + $urandom_range(1, 40), r);
   endfunction
@@ -546,8 +581,9 @@ module tb;
         check(active[frame_port].enable && pcfg.enable[frame_port],
               $sformatf("request on port %0d only when enabled", frame_port));
         check(!frame_ts_valid, "no supplied time with a request");
-        want = expected_frame(0, frame_port, active[frame_port].node_addr, m_seq[frame_port],
-                              8'h00, 64'h0, 80'h0);
+        ex_clock[frame_port] = clock_of(active[frame_port]);
+        want = expected_frame(0, frame_port, active[frame_port].node_addr, ex_clock[frame_port],
+                              m_seq[frame_port], 8'h00, 64'h0, 80'h0);
         check(frame_bytes == want, $sformatf("Pdelay_Req bytes on port %0d, seq %0d", frame_port,
                                              m_seq[frame_port]));
         m_req_sent[frame_port]++;
@@ -566,8 +602,8 @@ module tb;
         if (answers[frame_port].size() == 0) return;
         a = answers[frame_port].pop_front();
         answer_wait[frame_port] = 0;
-        want = expected_frame(1, frame_port, active[frame_port].node_addr, a.seq, a.domain,
-                              a.corr, a.req_id);
+        want = expected_frame(1, frame_port, active[frame_port].node_addr,
+                              clock_of(active[frame_port]), a.seq, a.domain, a.corr, a.req_id);
         check(frame_bytes == want, $sformatf("Pdelay_Resp bytes on port %0d", frame_port));
         check(frame_ts_valid && frame_ts_res[47:0] == a.t2,
               $sformatf("Pdelay_Resp carries the request's receive time, port %0d", frame_port));
@@ -621,6 +657,15 @@ module tb;
           rec_data[p] = rec_q[p][0].rec;
         end
       end
+      // A commit of a new clock identity, never while a frame is being built, because the
+      // expected bytes are formed from the set at the frame's end.
+      for (int p = 0; p < NUM_GMII; p++) begin
+        if (id_change_due[p] >= 0 && id_change_due[p] <= cycle && !gen.valid) begin
+          active[p].clock_id = ($urandom_range(3) == 0) ? 64'h0 : {$urandom, $urandom};
+          id_change_due[p] = -1;
+          id_changes++;
+        end
+      end
       for (int p = 0; p < NUM_GMII; p++) begin
         t1_valid[p] = 1'b0;
         if (t1_q[p].size() != 0 && t1_q[p][0].due <= cycle) begin
@@ -655,6 +700,8 @@ module tb;
       active[p].node_addr = {$urandom, 16'($urandom)};
       reset_from[p] = -1;
       reset_until[p] = -1;
+      id_change_due[p] = -1;
+      m_multi[p] = 0;
       last_resp_eof[p] = 0;
       m_seq[p] = '0;
     end
@@ -707,10 +754,12 @@ module tb;
     end
     check(good_seen > 100, $sformatf("%0d good samples", good_seen));
     check(invalid_seen > 3, $sformatf("%0d times a link delay became invalid", invalid_seen));
+    check(id_changes > 10, $sformatf("%0d clock identity changes during an exchange", id_changes));
 
     foreach (kind_seen[k]) $display("pdelay: %s %0d", k.name(), kind_seen[k]);
     $display("pdelay: %0d requests, %0d answers, %0d good samples, %0d invalidations",
              req_frames, resp_frames, good_seen, invalid_seen);
+    $display("pdelay: %0d identity changes in flight", id_changes);
     $display("pdelay: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("pdelay test failed");
     $finish;
