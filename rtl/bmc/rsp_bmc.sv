@@ -5,7 +5,7 @@ module rsp_bmc
     input  logic                           clk,
     input  logic                           rst_n,
     input  bmc_cfg_t                       cfg,
-    input  logic            [        63:0] clock_id,     // this node's clockIdentity
+    input  logic            [        63:0] clock_id,               // this node's clockIdentity
            rsp_ptp_if.mon                  ptp_i      [NUM_GMII],
     output ptp_port_state_e                state      [NUM_GMII],
     output logic            [NUM_GMII-1:0] slave_ports,
