@@ -38,33 +38,59 @@ module rsp_ptpgen
   } msg_kind_e;
 
   // SCHEDULE
-  logic [31:0] sync_count;
-  logic [31:0] announce_count;
-  logic        sync_due;
-  logic        announce_due;
-  logic        sync_pend;
-  logic        announce_pend;
-  logic [15:0] sync_seq;
-  logic [15:0] announce_seq;
-  logic [15:0] sync_next;
-  logic [15:0] announce_next;
-  logic        sync_done;
-  logic        announce_done;
+  localparam int Timers = 2;
+  localparam int TimerSync = 0;
+  localparam int TimerAnnounce = 1;
+  localparam int HalfW = 16;
 
-  // The timers count down and reload with the period itself, so no subtract of
-  // the period sits in front of the compare.
-  assign sync_due = cfg.enable && (cfg.sync_period != '0) && (sync_count[31:1] == '0);
-  assign announce_due = cfg.enable && (cfg.announce_period != '0) && (announce_count[31:1] == '0);
+  logic [Timers-1:0][31:0] period;
+  logic [Timers-1:0]       due;
+  logic                    sync_due;
+  logic                    announce_due;
+  logic                    sync_pend;
+  logic                    announce_pend;
+  logic [      15:0]       sync_seq;
+  logic [      15:0]       announce_seq;
+  logic [      15:0]       sync_next;
+  logic [      15:0]       announce_next;
+  logic                    sync_done;
+  logic                    announce_done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sync_count     <= '0;
-      announce_count <= '0;
-    end else begin
-      if (sync_due) sync_count <= cfg.sync_period;
-      else if (sync_count != '0) sync_count <= sync_count - 1'b1;
-      if (announce_due) announce_count <= cfg.announce_period;
-      else if (announce_count != '0) announce_count <= announce_count - 1'b1;
+  assign period[TimerSync]     = cfg.sync_period;
+  assign period[TimerAnnounce] = cfg.announce_period;
+  assign sync_due              = due[TimerSync];
+  assign announce_due          = due[TimerAnnounce];
+
+  // The timers count down and reload with the period itself, so no subtract of the
+  // period sits in front of the compare. Each counts in 16-bit halves, and the upper
+  // half keeps its value less one ready, so a borrow from the lower half only selects.
+  for (genvar timer = 0; timer < Timers; timer++) begin : g_timer
+    logic [HalfW-1:0] low;
+    logic [HalfW-1:0] high_less;  // upper half less one
+    logic             high_zero;  // upper half is zero
+    logic             low_zero;
+    logic             low_small;  // low is 0 or 1
+
+    assign low_zero   = (low == '0);
+    assign low_small  = (low[HalfW-1:1] == '0);
+    assign due[timer] = cfg.enable && (period[timer] != '0) && high_zero && low_small;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        low       <= '0;
+        high_less <= '1;
+        high_zero <= 1'b1;
+      end else if (due[timer]) begin
+        low       <= period[timer][HalfW-1:0];
+        high_less <= period[timer][31:HalfW] - 1'b1;
+        high_zero <= (period[timer][31:HalfW] == '0);
+      end else if (!(high_zero && low_zero)) begin
+        low <= low - 1'b1;
+        if (low_zero) begin
+          high_less <= high_less - 1'b1;
+          high_zero <= (high_less == '0);
+        end
+      end
     end
   end
 
