@@ -634,6 +634,90 @@ module tb;
     check_counts("random");
   endtask
 
+  // TICK SWEEP
+  // The prescaler is zero in the first cycle after reset, so the ticks fall in the cycles
+  // 4,095 + k x 4,096 after it. A record is matched in the cycle after the one it is taken
+  // in, so a Follow_Up taken up to the cycle before the tick that expires its Sync converts
+  // it, and one taken in the tick's cycle or later finds it expired.
+  longint reset_end = -1;  // index of the first clock edge with reset released
+
+  always @(posedge clk) begin
+    if (rst_n && reset_end < 0) reset_end = cycle;
+  end
+
+  // Edge index of the tick that expires a Sync handed over at edge `held`.
+  function automatic longint expiry_edge(input longint held, input int ticks);
+    longint after;
+    longint first;
+    after = held - reset_end + 1;
+    first = after + (4095 - after % 4096);
+    return reset_end + first + longint'(ticks - 1) * TickCycles;
+  endfunction
+
+  task automatic phase_tick_sweep();
+    logic [HOLD_TIME_W-1:0] sweep_times[2] = '{12'd0, 12'd1};
+    int trials = 0;
+    foreach (sweep_times[i]) begin
+      hold_time = sweep_times[i];
+      for (int offset = -6; offset <= 6; offset++) begin
+        key_t key;
+        handle_t handle;
+        ptp_rec_t rec;
+        int port;
+        longint expiry;
+        longint take_at;
+        bit taken;
+        key = random_key();
+        handle = new_handle();
+        port = (offset + 6) % NUM_GMII;
+
+        // Keep the hand-over clear of a tick, so the slot ages from the edge it was handed at.
+        while ((cycle - reset_end) % TickCycles > TickCycles - 64 ||
+               (cycle - reset_end) % TickCycles < 32) begin
+          @(posedge clk);
+          #0.2;
+        end
+        sync_rec(port, key, handle);
+        hand_over(port, key, handle);
+        expiry = expiry_edge(frames[handle].handed_at, int'(hold_time) + 1);
+        take_at = expiry + offset - 1;
+
+        // The record is offered after the edge before take_at and must be taken at take_at.
+        rec = make_rec(port, PTP_FOLLOW_UP, 1'b0, key, handle_t'($urandom()));
+        port_lock[port].get();
+        forever begin
+          @(posedge clk);
+          if (cycle >= take_at - 1) break;
+        end
+        #0.2;
+        rec_data[port]  = rec;
+        rec_valid[port] = 1'b1;
+        @(posedge clk);
+        taken = rec_ready[port];
+        check(taken && cycle == take_at, $sformatf(
+              "tick sweep: Follow_Up meant for edge %0d taken at %0d (ready %0d)", take_at,
+              cycle, taken));
+        #0.2;
+        rec_valid[port] = 1'b0;
+        port_lock[port].put();
+
+        if (offset <= 0) begin
+          frames[handle].matched = 1'b1;
+          frames[handle].convert = 1'b1;
+          frames[handle].correction = rec.correction;
+          frames[handle].sec = rec.timestamp[79:32];
+          frames[handle].ns = rec.timestamp[31:0];
+        end else begin
+          exp_orphan[port]++;
+        end
+        wait_released();
+        trials++;
+      end
+    end
+    check(trials == 26, "tick sweep ran every offset");
+    check_counts("tick sweep");
+  endtask
+
   function automatic int outstanding(input int port);
     int count = 0;
     foreach (frames[h]) if (frames[h].port == port) count++;
@@ -662,6 +746,7 @@ module tb;
     if (only == "" || only == "port_silent") phase_port_silent();
     if (only == "" || only == "patch") phase_patch();
     if (only == "" || only == "random") phase_random();
+    if (only == "" || only == "tick_sweep") phase_tick_sweep();
     check(released > 0, "releases were seen");
     $display("stepconv: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("stepconv unit test failed");
