@@ -10,7 +10,7 @@ Time in this unit is counted in ticks of ``BMC_TICK`` + 1 core cycles. Every tim
 Foreign masters
 ---------------
 
-An Announce record (``ptp_rec_t`` with ``msg_type`` Announce) is taken from a GMII port when the unit is enabled, the port's bit is set in ``BMC_PORTS``, its ``domain`` equals ``BMC_DOMAIN``, its sender's clockIdentity (``src_port_id[79:16]``) is not this node's ``BMC_CLOCK_ID``, and the port's token bucket holds a token. Each port has a bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. An Announce that finds the bucket empty is dropped from the comparison and counted in ``BMC_RATE_DROPS``. The forwarding of Announces is never affected.
+An Announce record (``ptp_rec_t`` with ``msg_type`` Announce) is taken from a GMII port when the unit is enabled, the port's bit is set in ``BMC_PORTS``, its ``domain`` equals ``BMC_DOMAIN``, its sender's clockIdentity (``src_port_id[79:16]``) is not this node's clock identity, and the port's token bucket holds a token. Each port has a bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. An Announce that finds the bucket empty is dropped from the comparison and counted in ``BMC_RATE_DROPS``. The forwarding of Announces is never affected.
 
 Each port keeps two entries. An Announce whose ``src_port_id`` matches an entry updates it. Otherwise it takes an empty entry. When both are full, it replaces the worse of the two (by the key below) only if it ranks above that entry, and is dropped otherwise. A storm of worse senders therefore never pushes the best one out, and a dead sender leaves at its receipt timeout. An entry holds the sender's port identity, the Announce's dataset (priority1, clockClass, clockAccuracy, offsetScaledLogVariance, priority2, grandmasterIdentity, stepsRemoved), a count and the tick it was last heard.
 
@@ -25,7 +25,9 @@ The datasets are ranked by one key, lowest best:
 
     {priority1, clockClass, clockAccuracy, offsetScaledLogVariance, priority2, grandmasterIdentity, stepsRemoved, sender portIdentity, receiving port number}
 
-The first six fields give the comparison of two grandmasters in IEEE 1588. When the grandmaster is the same, the fewer steps win, then the lower sender identity and then the lower receiving port, which stands in for the standard's topology comparison. This node's own dataset D0 uses the ``BMC_*`` dataset registers and its ``BMC_CLOCK_ID`` as grandmasterIdentity, and it is compared with the best foreign entry on the first six fields only.
+The first six fields give the comparison of two grandmasters in IEEE 1588. When the grandmaster is the same, the fewer steps win, then the lower sender identity and then the lower receiving port, which stands in for the standard's topology comparison. This node's own dataset D0 uses the ``BMC_*`` dataset registers and the node's clock identity as grandmasterIdentity, and it is compared with the best foreign entry on the first six fields only.
+
+The node's clock identity is ``CLOCK_ID`` of the active set of port 0, or the EUI-64 of that set's node address while the register is zero (interface specification, section Port registers). The top registers it once and gives it to this unit, the generator and the servo as a port of its own (``clock_id``). A commit that changes it applies to the Announces taken from the cycle after it reaches the unit and to D0 at the next sweep. Entries already in the table stay until they time out, so the node's own Announces of the old identity that are still on their way are taken as foreign. They come once per Announce interval at most, are never qualified and time out.
 
 Every ``BMC_SWEEP`` + 1 ticks a sweep reads the 12 entries one per cycle. The first pass finds the best qualified entry (Ebest) and removes entries that timed out. The second pass marks every port that holds a qualified entry from Ebest's grandmaster. The decision follows the second pass.
 

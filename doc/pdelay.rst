@@ -66,7 +66,7 @@ The records are broadcast to every PTP unit, so the top ANDs the ``ready`` of al
 Exchanges
 ---------
 
-A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTERVAL`` microseconds (a value of 0 acts as 1). At every tick each port with ``PD_CTRL.ENABLE`` set closes its exchange, and starts a new one when its active set is enabled. Starting an exchange advances the port's sequenceId and asks the frame builder for a Pdelay_Req. Clearing ``ENABLE`` sends the port to idle at once, without counting the exchange, and makes its link delay invalid.
+A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTERVAL`` microseconds (a value of 0 acts as 1). At every tick each port with ``PD_CTRL.ENABLE`` set closes its exchange, and starts a new one when its active set is enabled. Starting an exchange advances the port's sequenceId, keeps the clock identity of the port's active set for the exchange, and asks the frame builder for a Pdelay_Req. Clearing ``ENABLE`` sends the port to idle at once, without counting the exchange, and makes its link delay invalid.
 
 .. list-table:: Exchange state of a port
    :header-rows: 1
@@ -93,9 +93,13 @@ A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTER
      - the receive domain was reset during the exchange
      - tick (missed)
 
-A response matches when it arrives on the same port, its sequenceId is the port's current one, and its requestingPortIdentity is the port's own identity. Other responses are ignored. Only the first matching response of an exchange is used. The transmit time t1 of the request comes from the rewriter at any time before the tick. An exchange without it stays in ready and is missed at the tick.
+A response matches when it arrives on the same port, its sequenceId is the port's current one, and its requestingPortIdentity is the identity kept for the exchange (that clock identity with portNumber port + 1). Other responses are ignored. Only the first matching response of an exchange is used, and the unit keeps its sourcePortIdentity. A Pdelay_Resp_Follow_Up completes the exchange only when it matches in the same way and carries that sourcePortIdentity. The transmit time t1 of the request comes from the rewriter at any time before the tick. An exchange without it stays in ready and is missed at the tick.
 
-An exchange closed at a tick in any state but idle and done counts ``PD_RESP_MISSED``. A sample that fails its range checks in the pipeline counts as missed too. Every missed exchange adds one to the port's missed-in-a-row count, and a good sample clears it. When the count reaches ``PD_LOST_LIMIT`` (0 acts as 1), the port's link delay becomes invalid.
+The identity is kept per exchange rather than read from the active set, so that a commit of a new clock identity or node address during an exchange never costs that exchange. The request itself is built with the kept identity, and a Pdelay_Resp with the identity of the active set when its frame starts.
+
+A matching Pdelay_Resp after the first one of the same exchange, from any responder and in any state, marks the exchange as answered twice and counts ``PD_MULTI_RESP`` once. Such an exchange gives no sample. A good sample therefore waits in a per-port result register for the tick that ends its exchange, and only then enters the filter with ``PD_SAMPLE`` and the valid flag. A sample whose pipeline result comes back after that tick (it was issued within the pipeline depth of the tick) is committed when it arrives, unless the exchange was marked. The filter does not move between the issue of a sample and its commit, because a port commits at most one sample per exchange, so the filtered value that the pipeline read is still current.
+
+An exchange closed at a tick in any state but idle and done counts ``PD_RESP_MISSED``, and so does a done exchange that was answered twice. A sample that fails its range checks in the pipeline counts as missed when it comes back. Every missed exchange adds one to the port's missed-in-a-row count, and a committed sample clears it. When the count reaches ``PD_LOST_LIMIT`` (0 acts as 1), the port's link delay becomes invalid. At most one miss falls in a cycle, because the pipeline results of a port come back within 8 cycles of their issue and ticks are at least 400 cycles apart.
 
 Because every exchange ends at the next tick, a receive reset, a dropped frame or a lost event can cost at most the exchanges they touch, and the unit never waits for anything that may not come.
 
@@ -129,7 +133,7 @@ The pipeline takes one sample per cycle, lower port first when several are ready
    * - 7
      - the difference must fit in 33 bits signed; the sample is the difference shifted right by one; sample minus the port's filtered value
    * - 8
-     - filtered value plus that difference shifted right by ``PD_FILTER.SHIFT`` (arithmetic), or the sample when the port is not valid; written back in the next cycle with the valid flag
+     - filtered value plus that difference shifted right by ``PD_FILTER.SHIFT`` (arithmetic), or the sample when the port is not valid; kept in the port's result register until the tick that ends the exchange
 
 For a one-step response the turnaround is the response's correctionField, because our request goes out with a correctionField of zero. For a two-step response it is responseOriginTimestamp minus requestReceiptTimestamp plus both correctionFields. The first good sample after reset, after ``ENABLE`` was cleared or after the link delay became invalid seeds the filter, so the filtered value starts at that sample.
 
@@ -138,7 +142,7 @@ A two-step turnaround of one second or more, a turnaround that does not fit in 4
 Frame builder
 -------------
 
-The builder takes pending responses ahead of pending requests, lower port first, and sends one frame of 68 bytes (9 words) at a time on ``gen_o``. The frame layout is given in the interface specification (section Peer delay). The source address, clockIdentity and portNumber come from the port's active set when the frame starts. ``gen_dest`` is 8 plus the port, so the frame goes to that port alone. ``gen_ts_o.valid`` is high with a Pdelay_Resp and carries t2 in ``ts.res[47:0]``, with the upper bits and the PTP time zero.
+The builder takes pending responses ahead of pending requests, lower port first, and sends one frame of 68 bytes (9 words) at a time on ``gen_o``. The frame layout is given in the interface specification (section Peer delay). The source address comes from the port's active set when the frame starts. The clockIdentity of a Pdelay_Req is the one kept for its exchange, and that of a Pdelay_Resp the one of the active set when the frame starts. The portNumber is the port plus one. ``gen_dest`` is 8 plus the port, so the frame goes to that port alone. ``gen_ts_o.valid`` is high with a Pdelay_Resp and carries t2 in ``ts.res[47:0]``, with the upper bits and the PTP time zero.
 
 Path through the switch
 -----------------------
@@ -151,19 +155,19 @@ Path through the switch
 Registers
 ---------
 
-``PD_CTRL``, ``PD_INTERVAL``, ``PD_FILTER`` and ``PD_LOST_LIMIT`` are kept in the register block and reach the unit as ``pdelay_cfg_t``. The link delays, flags and counters are kept in this unit and read through ``pdelay_sts_t``. The register block also chooses the link delay that each rewriter adds: ``LINK_DELAY`` when the port's ``PD_CTRL.OVERRIDE`` bit is set or its measured link delay is invalid, else the measured value. The choice is registered, so it takes effect one cycle after a change.
+``PD_CTRL``, ``PD_INTERVAL``, ``PD_FILTER`` and ``PD_LOST_LIMIT`` are kept in the register block and reach the unit as ``pdelay_cfg_t``. The link delays, flags and counters are kept in this unit and read through ``pdelay_sts_t``. The counters are the shared event counter, whose carry into the upper 16 bits is taken a cycle late. The register block also chooses the link delay that each rewriter adds: ``LINK_DELAY`` when the port's ``PD_CTRL.OVERRIDE`` bit is set or its measured link delay is invalid, else the measured value. The choice is registered, so it takes effect one cycle after a change.
 
 Checks
 ------
 
-``rsp_pdelay_chk`` is bound to the unit. It checks the stream handshake on ``gen_o`` (words held while not taken, ``sof`` on the first and ``eof`` on the ninth word of every frame, no metadata word and no error), that ``gen_dest`` names a GMII port and stays stable with ``gen_ts_o`` during a frame, that ``ptp_ready`` is always high, that at most one port enters the pipeline per cycle and none twice within its depth, and that a port's valid flag rises only with a good sample written back.
+``rsp_pdelay_chk`` is bound to the unit. It checks the stream handshake on ``gen_o`` (words held while not taken, ``sof`` on the first and ``eof`` on the ninth word of every frame, no metadata word and no error), that ``gen_dest`` names a GMII port and stays stable with ``gen_ts_o`` during a frame, that ``ptp_ready`` is always high, that at most one port enters the pipeline per cycle and none twice within its depth, that a port's valid flag rises only with a committed sample, and that a sample is never committed in the cycle its port's pipeline result comes back refused.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/pdelay``) plays the six classifiers, the rewriters and the host adapter. A peer model on each port answers the requests it takes from ``gen_o``, as a one-step or two-step responder with random turnaround, correctionFields, late, wrong or missing answers and receive resets. Its reference computes every sample, the filter and the valid flag from this note in 64-bit integer arithmetic, and compares the link delay, the flags and every counter after each interval. It also compares every generated frame byte for byte with the IEEE 1588 layout written in the testbench, with random backpressure on ``gen_o`` and on the records (the other PTP units' part of ``ready``).
 
-The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 15 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, a second response, samples at both ends of the range, and the faults no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset, sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
+The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 17 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, samples at both ends of the range, a commit of a new clock identity during the exchange (a quarter of them back to zero, so the identity falls back to the node address), a follow-up from another responder ahead of the right one (which is sometimes missing), and the faults a second Pdelay_Resp from another responder, no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset, sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +175,6 @@ The run starts with peer delay off for three intervals, then runs 90 intervals o
    * - Run
      - Result
    * - simulator (``make test-only ONLY=unit_pdelay``)
-     - 558,441 checks passed, no assertion failed; 577 requests, 12,930 answers, 315 good samples, 45 invalidations
+     - 561,225 checks passed, no assertion failed; 577 requests, 12,984 answers, 290 good samples, 82 invalidations, 32 identity changes during an exchange
 
-Eight hand mutants, each applied to a copy of the unit, were caught by the testbench: the carry of the correction sum dropped (949 failed checks), the one-second step not recognised (669), the lost limit compared with ``>`` (191), the filter shifted logically (288), a wrong controlField (13,507), the receive reset ignored (987), the 48-bit turnaround check removed (557), and t2 off by one in the answer (12,930).
+Eight hand mutants, each applied to a copy of the unit, were caught by an earlier version of the testbench: the carry of the correction sum dropped (949 failed checks), the one-second step not recognised (669), the lost limit compared with ``>`` (191), the filter shifted logically (288), a wrong controlField (13,507), the receive reset ignored (987), the 48-bit turnaround check removed (557), and t2 off by one in the answer (12,930). Three more were applied to a copy of the current unit and caught by the current testbench: responses matched against the identity of the active set instead of the exchange's (1,581 failed checks), the follow-up's sourcePortIdentity not compared (388), and second responders not detected (1,160).

@@ -39,7 +39,7 @@ In two-step mode each Sync copy is followed at once by the Follow_Up of the same
 Frames
 ------
 
-Every frame is an untagged Ethernet frame with destination ``GEN_DST_MAC``, source ``GEN_SRC_MAC`` and EtherType 0x88F7, followed by the PTP message. The common header carries transportSpecific from ``GEN_CTRL``, versionPTP 2, the messageLength, ``GEN_DOMAIN``, a zero correctionField, this node's clockIdentity (``BMC_CLOCK_ID``) with the group's portNumber, the sequenceId, the controlField (0 for Sync, 2 for Follow_Up, 5 for Announce) and the logMessageInterval from ``GEN_CTRL`` (that of Sync for a Follow_Up). The flagField of a one-step Sync is zero. A two-step Sync has only twoStep set (0x0200, byte 20 of the frame is 0x02). The flagField of a Follow_Up is zero, and that of an Announce is ``GEN_ANNOUNCE_FLAGS``. A Follow_Up has the sequenceId of its Sync.
+Every frame is an untagged Ethernet frame with destination ``GEN_DST_MAC``, source ``GEN_SRC_MAC`` and EtherType 0x88F7, followed by the PTP message. The common header carries transportSpecific from ``GEN_CTRL``, versionPTP 2, the messageLength, ``GEN_DOMAIN``, a zero correctionField, the node's clock identity (``clock_id``, from ``CLOCK_ID`` of port 0) with the group's portNumber, the sequenceId, the controlField (0 for Sync, 2 for Follow_Up, 5 for Announce) and the logMessageInterval from ``GEN_CTRL`` (that of Sync for a Follow_Up). The flagField of a one-step Sync is zero. A two-step Sync has only twoStep set (0x0200, byte 20 of the frame is 0x02). The flagField of a Follow_Up is zero, and that of an Announce is ``GEN_ANNOUNCE_FLAGS``. A Follow_Up has the sequenceId of its Sync.
 
 .. list-table::
    :header-rows: 1
@@ -76,6 +76,8 @@ Timing
 ------
 
 The frame is held as a 640-bit register loaded at the start of each frame, and a word is chosen from it by the word index. The origin bytes are written into it in the cycle after the first word is taken, before they are sent. The same write also keeps the origin of a Sync in an 80-bit register, from which the Follow_Up that follows it is built.
+
+Each period timer counts down in two 16-bit halves. The upper half is kept only as its value less one and a flag that it is zero, so a borrow from the lower half selects the value less one and forms the next one with a 16-bit decrement. The timer is due when the flag is set and the lower half is 0 or 1, which matches the 32-bit count reaching 1. The period registers reach the timers only at a reload.
 
 Verification
 ------------

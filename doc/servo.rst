@@ -3,7 +3,14 @@ Servo
 
 ``rsp_servo`` disciplines the PTP time of ``rsp_timebase`` to the grandmaster. It takes the classifiers' PTP records of the GMII ports, turns each Sync (or two-step Sync and its Follow_Up) of the chosen ports into an offset, combines the offsets of the two copies of one Sync when both arrive, and drives the time base through a fixed-point PI loop. The frequency term sets ``freq_adj``, which moves both counters, so the residence counter stays syntonized to the grandmaster. The phase term is a slew, limited by ``slew_rate`` like a software slew. The clock is stepped only at the first acquisition after reset, never again until the next reset, so the PTP time never moves back once it has been set.
 
-Until the best-master unit exists, software names the slave ports (``SERVO_PORTS``) and the grandmaster (``SERVO_GM``), or lets the servo take any grandmaster.
+The slave ports and the grandmaster come from one of two places:
+
+- With ``SERVO_CTRL.FROM_BMC`` set, the top takes them from the best-master unit. The slave ports are the ports in SLAVE state (``slave_ports``), which are both ring ports of the pair that faces the grandmaster, and the grandmaster is ``gm_id``, the grandmasterIdentity of the best foreign Announce. ``ANY_GM`` is ignored then. While no port is a slave, no Sync is taken.
+- With ``FROM_BMC`` clear, software names the slave ports (``SERVO_PORTS``) and the grandmaster (``SERVO_GM``), or lets the servo take any grandmaster (``ANY_GM``).
+
+The choice is made in the top, ahead of the servo, so the servo sees one set of ports and one grandmaster either way. A change of the best master's decision applies to the next record.
+
+The node's own clock identity (``CLOCK_ID`` of port 0, registered in the top) is an input of its own. The servo ignores every Sync and Follow_Up sent under it, also with ``ANY_GM`` set, so the node never disciplines itself to its own Syncs coming back round a ring.
 
 Samples
 -------
@@ -24,7 +31,11 @@ Records are taken from ports 0 to 5 whose bit is set in ``SERVO_PORTS`` and whos
    * - any other Follow_Up, any other message
      - ignored
 
-A Follow_Up never matches a Sync held for another port. A sample whose grandmaster identity (``src_port_id[79:16]``) differs from ``SERVO_GM`` is dropped, unless ``ANY_GM`` is set.
+A Follow_Up never matches a Sync held for another port. A sample whose grandmaster identity (``src_port_id[79:16]``) differs from ``SERVO_GM`` is dropped, unless ``ANY_GM`` is set. A record whose sender identity is the node's own clock identity is ignored before any of this.
+
+A sample whose origin nanoseconds (``timestamp[31:0]`` of a one-step Sync or of the Follow_Up) are 10^9 or more is refused. It still passes the round robin, so two refusals in one cycle are counted apart, but it leaves as ``bad_o`` instead of a sample and counts ``SERVO_BAD_ORIGIN``. A refused Follow_Up has already emptied its port's pending slot. A refused sample never steps, so the next good sample steps the clock when the time is not yet acquired.
+
+The stale and own-identity checks gate only the valid flags of the pending slot and the output register. The data registers load on every Sync or matching Follow_Up of a taken port. This keeps the 32-bit compare against the last set off the enables of some 300 flops. It is safe because a port's stale records all come before its first fresh one, and neither flag can be set in between.
 
 The offset of a sample, in ns x 2^16, is
 
@@ -77,7 +88,7 @@ Samples around a set
 A sample measures the offset against the PTP time of its receive timestamp, so a sample received before a set of the PTP time is on the old scale and means nothing after it. This holds for the servo's own step and for a software set alike. The servo therefore counts its step as taken from the cycle in which the loop issues it, and drops every sample received before a set:
 
 - A sample that reaches the loop while the servo's step is on its way to the time base is dropped. The step is on its way from the cycle it is issued up to and including its set pulse, and ``sts.acquired`` is high from the cycle after that pulse.
-- In the cycle of a set pulse to the time base, the samples in the offset pipeline, the held sample, the per-port sample registers and the pending two-step Syncs are dropped.
+- In the cycle of a set pulse to the time base, everything of the servo in flight is dropped: the samples in the offset pipeline, the held sample, the per-port sample registers, the pending two-step Syncs, the emitted offset, the partial products, the slew and rate stages and a step on its way (``step_busy`` clears). The time base in turn ends its slew and drops the slew steps already in its increment pipeline, so after a software set the PTP time is the value written plus the time since, at the rate of ``freq_adj``.
 - For 8,192 core cycles after a set pulse, a Sync record is ignored when the residence time of its receive timestamp (``rx_ts.res``) is not later than the residence counter in the cycle of the set pulse. A Follow_Up then finds no pending Sync and is ignored too.
 
 The last rule catches a frame whose SFD came before the set and whose record comes after it. The residence counter is never stepped, so it tells the two scales apart. The receive timestamper moves both counters of a stamp back by its event delay (11.75 ns) plus ``RX_LATENCY``, so the rule also drops the few samples stamped within that delay after the set, and it misses a stamp just before the set only on a port whose ``RX_LATENCY`` is below -11.75 ns. The guard of 8,192 cycles (20.5 us) outlasts the longest frame. The compare takes the low 32 bits of the residence counter as a signed difference, which is exact for 32.7 us either way. Dropped samples are counted in no register, not even ``SERVO_SAMPLES``.
@@ -85,7 +96,13 @@ The last rule catches a frame whose SFD came before the set and whose record com
 Verification
 ------------
 
-The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. A directed phase after the loop sends both copies of the first Sync after a reset, in either order, in the same cycle and up to twelve cycles apart, and a second copy received in the same cycle as the first but handed to the servo after the step. Each case must step exactly once, land within 3 ns, issue no slew from the other copy and then lock as the model predicts. ``rsp_servo_chk`` checks that a step comes only before acquisition, that ``freq_adj`` stays within its limit, that a held sample is never older than the window, and that no sample register is overwritten.
+The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. A directed phase after the loop sends both copies of the first Sync after a reset, in either order, in the same cycle and up to twelve cycles apart, and a second copy received in the same cycle as the first but handed to the servo after the step. Each case must step exactly once, land within 3 ns, issue no slew from the other copy and then lock as the model predicts. Three more directed phases follow:
+
+- Own identity: with ``ANY_GM`` set, one-step and two-step Syncs of the node's own identity must give no sample, no slew, no pending Sync and no change of ``freq_adj``.
+- Bad origin: after a reset, a one-step Sync and a Follow_Up with origin nanoseconds of 10^9 or more must count two refusals, step nothing and leave the pending slot empty, and the next good Sync must step within 3 ns.
+- Set flush: a software set is issued 0 to 19 cycles after a small (300 ns) and a large (40 us) offset enters the servo, and 0 to 23 cycles after the first Sync after a reset. After every set no slew may leave the servo, ``freq_adj`` must not move, the time base must not be slewing, no step may be left, and the time 21 cycles after the set must equal that of a set with nothing in flight within 1 ns.
+
+The unit with the servo and time base of the version before the flush fails 27 checks of the set phase, at the delays where a slew or step was past the loop stage. ``rsp_servo_chk`` checks that a step comes only before acquisition, that ``freq_adj`` stays within its limit, that a held sample is never older than the window, and that no sample register is overwritten.
 
 Fixed point and its floating-point model
 ----------------------------------------
@@ -107,4 +124,4 @@ The run compares 494 offsets in 494 Sync intervals. The worst slew difference is
 Timing
 ------
 
-The offset is formed in a pipeline of 34-bit and narrower adds: the seconds difference in two halves, the correction sum and the link delay in 32-bit halves, then the offset. The two multiplies are split into 16 x 16 partial products registered before their sum. The pair mean is registered before the multiplies, and the slew of a large offset is negated there too. The rate step is scaled by its shift in one stage, and the integrator is one 36-bit subtract whose clamp compares are formed beside it. The receive time of a Sync record is checked against the set by one 32-bit subtract on its way into the port's sample register. A sample takes 12 cycles from its record to its slew, and one sample can enter every cycle.
+The offset is formed in a pipeline of 34-bit and narrower adds: the seconds difference in two halves, the correction sum and the link delay in 32-bit halves, then the offset. The pair mean is registered twice before the multiplies, one copy per gain, to halve its fan-out, and the slew of a large offset is negated there too. Each multiply is split by the bytes of its gain into 16 x 8 partial products, which are registered, then summed into the 16 x 16 products in the next stage. The rate step is scaled by its shift in one stage. The stage after that forms the clamp bounds (rate step plus and minus ``SERVO_FREQ_LIMIT``), since freq - delta beyond the limit is the same as freq beyond delta plus or minus the limit. The integrator then only compares ``freq_adj`` with the two bounds beside one 32-bit subtract. The receive time of a Sync record is checked against the set by one 32-bit subtract that reaches only the valid flags. A sample takes 13 cycles from its record to its slew and 14 to its ``freq_adj`` update, and one sample can enter every cycle.

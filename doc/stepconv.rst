@@ -72,7 +72,7 @@ Release and timeout
 
 Releases go to forwarding one per cycle through a register. A patched slot is released with ``convert = 1``. Forwarding then makes the frame's end-time decision with the set and epoch that the frame started under, including its duplicate-table request. The request is made only now, so a Sync that never gets its Follow_Up leaves no state in the table.
 
-A free-running prescaler ticks every 4,096 core cycles. At a tick every held slot whose age has reached ``HOLD_TIME`` expires, and every other held slot ages by one. A held Sync therefore expires between ``HOLD_TIME`` and ``HOLD_TIME`` + 1 ticks after it was held (10.24 µs per tick). An expired slot is released with ``convert = 0`` and counts ``timeout``. Forwarding decides it with no candidates and no table request, and reports ``done`` with no copies, so the buffer frees it. A Follow_Up that arrives in the cycle of the tick still matches.
+A free-running prescaler ticks every 4,096 core cycles. It is zero in the first cycle after core reset, so its ticks fall in the cycles 4,095 + k x 4,096 after reset. At a tick every held slot whose age has reached ``HOLD_TIME`` expires, and every other held slot ages by one. A held Sync therefore expires between ``HOLD_TIME`` and ``HOLD_TIME`` + 1 ticks after it was held (10.24 µs per tick). An expired slot is released with ``convert = 0`` and counts ``timeout``. Forwarding decides it with no candidates and no table request, and reports ``done`` with no copies, so the buffer frees it. A Follow_Up that arrives in the cycle of the tick still matches. Records are registered before the match, so a Follow_Up record taken in the cycle before the tick is the one that meets it, and one taken in the tick's own cycle finds its Sync expired.
 
 Releases are served in a fixed order: a refused hand-over first, then slots in order of port and slot number. A slot is free again once its release has moved into the output register.
 
@@ -115,5 +115,7 @@ The unit testbench in ``dv/unit/stepconv`` drives the converter with PTP records
      - words 1 to 3 with corrections of both signs near the 64-bit limits and preciseOriginTimestamps at and just past whole seconds and at the ends of both fields, with 20 % patch ready
    * - random
      - 60 Syncs per port with random Follow_Up loss and delay, 60 % release ready and 40 % patch ready
+   * - tick_sweep
+     - the Follow_Up of a held Sync taken in every cycle from six before to six after the tick that expires it, at ``HOLD_TIME`` 0 and 1
 
-Every release is checked for its kind, its returned end record and context and, when converted, the three words written into its head cell. The counter events of every port are compared after each phase. Seeds 1 to 8 pass in the simulator and seeds 1 to 3 in Verilator. Ten versions of the unit with a planted fault (Follow_Up compared without the port, expiry one tick late, a wrong bit in word 1 or 2, release after word 2, slots shared between ports, no wait for a late record, each of the three counter events dropped) all fail it. The testbench does not drive a Follow_Up into the cycle of the tick that would expire its Sync.
+Every release is checked for its kind, its returned end record and context and, when converted, the three words written into its head cell. The counter events of every port are compared after each phase. Seeds 1 to 8 passed in the simulator and seeds 1 to 3 in Verilator before the tick sweep was added. Ten versions of the unit with a planted fault (Follow_Up compared without the port, expiry one tick late, a wrong bit in word 1 or 2, release after word 2, slots shared between ports, no wait for a late record, each of the three counter events dropped) all fail it. The tick sweep takes the tick phase from the cycle reset ended, keeps each hand-over clear of a tick, checks that the record is taken in exactly the cycle it aims at, and expects a conversion up to the cycle that meets the tick and a timeout with an orphan after it. A copy of the unit in which the timeout wins over the match in the same cycle fails the phase with 7 failed checks.

@@ -48,6 +48,8 @@ Timing
 
 The frame register is loaded in one cycle from the sampled node address, the walk address, the destination byte and the count, with no arithmetic. The output is an 8-to-1 word select. The timer compare is a 24-bit compare against ``SUP_INTERVAL`` minus one, which is registered, so a new interval is seen one cycle after the write. The first word of a round that finds the unit idle is offered to the mux one to four cycles after its tick (three in the simulator).
 
+The counters sit in the register block. ``SUP_SENT0`` and ``SUP_SENT1`` use the shared event counter, whose carry into the upper 16 bits is taken a cycle late and selects a precomputed upper half. ``SUP_LATE`` can count both pairs in one cycle, so it has the same split built with a 2-bit increment. A read is consistent in every cycle.
+
 Checks and test
 ---------------
 

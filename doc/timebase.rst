@@ -38,7 +38,7 @@ Reset loads the values that nominal counting would have reached in each chunk. `
 Set
 ---
 
-A ``set`` pulse loads ``set_time`` into the PTP time at the next edge, clears its fraction, cancels any slew and sets ``sts.acquired``. ``time_o.ptp`` shows ``set_time`` from that edge for two cycles, then counts on. A set whose ``set_time.ns`` is not below 10^9 is ignored. That check is registered, which is safe because ``set_time`` is written by APB accesses of its own, at least two cycles before the pulse. The residence counter is not touched.
+A ``set`` pulse loads ``set_time`` into the PTP time at the next edge, clears its fraction, cancels any slew and sets ``sts.acquired``. It also drops the slew steps already on their way: the slew step register, the increment with the slew and the integer and upper fraction parts of the increment in the PTP pipeline are loaded with the plain increment at the same edge. So the time after a set counts at the rate of ``freq_adj`` alone, whatever slew was running. ``time_o.ptp`` shows ``set_time`` from that edge for two cycles, then counts on. A set whose ``set_time.ns`` is not below 10^9 is ignored. That check is registered, which is safe because ``set_time`` is written by APB accesses of its own, at least two cycles before the pulse. The residence counter is not touched.
 
 Slew
 ----
@@ -77,4 +77,4 @@ Verification
 
 The MAC testbench in ``dv/unit/mac`` also checks the time base: zero in the first cycle after reset and 2.5 ns one edge later, the nominal rate over 1,000 cycles in both counters, the exact residence count over 1,024 cycles at ``freq_adj`` = 2^30, a set to 10 us before a second, the wrap into the next second, the ``pps`` width of 200 ns, the second sample pulse at 1,000 ns, and a slew of -1,000 ns at the largest rate, which must never go back, must take about 400 cycles and must move the time by the slew exactly.
 
-The chunked counters were also compared cycle by cycle with a model that adds the fraction in one piece and increments the seconds at the wrap, in a scratch testbench that is not committed. The model took the rate one cycle and the slew pulse two cycles later than the time base. Over 131,000 cycles with random sets near the second (some with ``set_time.ns`` not below 10^9, some with a carry across the 16-bit parts of the seconds), random slews at random rates, and random rate changes, ``time_o``, ``pps`` and ``sample_pulse`` were identical, and ``sts`` matched apart from ``slewing`` ending one cycle later.
+The chunked counters were also compared cycle by cycle with a model that adds the fraction in one piece and increments the seconds at the wrap, in a scratch testbench that is not committed. The model took the rate one cycle and the slew pulse two cycles later than the time base. Over 131,000 cycles with random sets near the second (some with ``set_time.ns`` not below 10^9, some with a carry across the 16-bit parts of the seconds), random slews at random rates, and random rate changes, ``time_o``, ``pps`` and ``sample_pulse`` were identical, and ``sts`` matched apart from ``slewing`` ending one cycle later. That comparison was made before a set dropped the slew steps in the increment pipeline, and it was not repeated. The set against slews in flight is checked by the servo unit testbench (unit note *Servo*, section Verification).
