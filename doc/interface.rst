@@ -859,6 +859,10 @@ Where requests meet
      - the ring frame goes first
    * - Follow_Up and the hold timeout of its Sync in one cycle
      - the Sync is released and converted
+   * - commit of a new clock identity or node address and a peer delay exchange of that port in progress
+     - the exchange keeps the identity of its Pdelay_Req until the next tick
+   * - second matching Pdelay_Resp and the tick that ends its exchange in one cycle
+     - the response is ignored and counts nowhere
 
 Ordinary clock
 --------------
