@@ -119,7 +119,7 @@ Fixed point and its floating-point model
    * - ``freq_adj`` after *n* updates
      - *n* x 2^``KI_SHIFT`` units of 2^-40 (one rounding of the rate step per update)
 
-The run compares 494 offsets in 494 Sync intervals. The worst slew difference is 0.500 ns and the worst ``freq_adj`` difference 220 units per update against the bound of 256 (``make servo-model``, with ``KI_SHIFT`` = 8).
+The run compares 494 offsets in 495 Sync intervals (one of them, with only Syncs of the node's own identity, has none). The worst slew difference is 0.500 ns and the worst ``freq_adj`` difference 220 units per update against the bound of 256 (``make servo-model``, with ``KI_SHIFT`` = 8).
 
 Timing
 ------
