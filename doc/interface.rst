@@ -871,7 +871,7 @@ The node has one ordinary clock, made of the time base, the servo, the best-mast
 
 - The best-master unit compares the Announces of every GMII port with each other and with this node's dataset, and sets each port's state (``BMC_STATE``). Both ring ports of the pair that faces the grandmaster are slaves. The node claims master on every port in ``BMC_PORTS`` only after no better Announce has been heard for the receipt timeout plus the holdoff, and no port changes state more than once per holdoff.
 - With ``SERVO_CTRL.FROM_BMC`` set, the servo takes the Syncs of the slave ports from the grandmaster that the best-master unit names. Otherwise it takes those of ``SERVO_CTRL.PORTS`` from ``SERVO_GM``. When a Sync reaches the servo on both ring ports of a pair within ``SERVO_WINDOW``, the mean of the two offsets is used.
-- The servo ignores every Sync and Follow_Up whose sender clockIdentity is the node's clock identity (port 0's, section Port registers), also with ``SERVO_CTRL.ANY_GM`` set. It compares each record with the identity of the cycle in which it is taken, so a two-step Sync taken before a commit of a new identity is still completed by its Follow_Up.
+- The servo ignores every Sync and Follow_Up whose sender clockIdentity is the node's clock identity (port 0's, section Port registers), also with ``SERVO_CTRL.ANY_GM`` set. It compares each record with the identity of the cycle in which it is taken. A commit of a new identity therefore leaves a pending two-step Sync in place, and its Follow_Up completes it unless the Follow_Up itself carries the new identity.
 - A sample whose origin nanoseconds (the originTimestamp of a one-step Sync, or the preciseOriginTimestamp of a Follow_Up) are 10^9 or more is refused. It counts ``SERVO_BAD_ORIGIN`` and not ``SERVO_SAMPLES``, and it neither steps, slews, pairs nor moves ``freq_adj``. A Follow_Up refused this way still empties its port's pending two-step Sync. While the time is not acquired, the next good sample steps.
 - The servo steps the PTP time only at the first acquisition after core reset. When both copies of the first Sync reach it together, the first one steps the time and the other is dropped, as is every Sync received before a set of the PTP time (unit note *Servo*, section Samples around a set). After that it moves the time only by slews at ``SLEW_RATE``, so the time never moves back, also across a change of grandmaster, and ``pps`` and ``sample_pulse`` follow the disciplined time.
 - A set pulse to the time base, by ``TIME_SET`` or by the servo's step, ends the slew in progress in the time base and drops everything of the servo that is in flight in that cycle, at every stage: samples, pending two-step Syncs, the held sample, slews, rate updates and a step on its way. After a ``TIME_SET`` the PTP time is exactly the value written plus the time elapsed since, at the rate of ``freq_adj``. Only samples received after the set slew it or change ``freq_adj``, and a servo step that was on its way at the set is dropped for good, since the time is then acquired.

@@ -98,7 +98,7 @@ Verification
 
 The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. A directed phase after the loop sends both copies of the first Sync after a reset, in either order, in the same cycle and up to twelve cycles apart, and a second copy received in the same cycle as the first but handed to the servo after the step. Each case must step exactly once, land within 3 ns, issue no slew from the other copy and then lock as the model predicts. Three more directed phases follow:
 
-- Own identity: with ``ANY_GM`` set, one-step and two-step Syncs of the node's own identity must give no sample, no slew, no pending Sync and no change of ``freq_adj``.
+- Own identity: with ``ANY_GM`` set, one-step and two-step Syncs of the node's own identity must give no sample, no slew, no pending Sync and no change of ``freq_adj``. Then a new identity is committed between a two-step Sync of the grandmaster and its Follow_Up, and the sample must be used as the model predicts.
 - Bad origin: after a reset, a one-step Sync and a Follow_Up with origin nanoseconds of 10^9 or more must count two refusals, step nothing and leave the pending slot empty, and the next good Sync must step within 3 ns.
 - Set flush: a software set is issued 0 to 19 cycles after a small (300 ns) and a large (40 us) offset enters the servo, and 0 to 23 cycles after the first Sync after a reset. After every set no slew may leave the servo, ``freq_adj`` must not move, the time base must not be slewing, no step may be left, and the time 21 cycles after the set must equal that of a set with nothing in flight within 1 ns.
 
@@ -119,7 +119,7 @@ Fixed point and its floating-point model
    * - ``freq_adj`` after *n* updates
      - *n* x 2^``KI_SHIFT`` units of 2^-40 (one rounding of the rate step per update)
 
-The run compares 494 offsets in 495 Sync intervals (one of them, with only Syncs of the node's own identity, has none). The worst slew difference is 0.500 ns and the worst ``freq_adj`` difference 220 units per update against the bound of 256 (``make servo-model``, with ``KI_SHIFT`` = 8).
+The run compares 495 offsets in 496 Sync intervals (one of them, with only Syncs of the node's own identity, has none). The worst slew difference is 0.500 ns and the worst ``freq_adj`` difference 220 units per update against the bound of 256 (``make servo-model``, with ``KI_SHIFT`` = 8).
 
 Timing
 ------

@@ -17,6 +17,7 @@ module tb;
   localparam logic [63:0] GmIdentity = 64'h0011_22FF_FE33_4455;
   localparam logic [63:0] OtherGm = 64'h0011_22FF_FE99_8877;
   localparam logic [63:0] OwnClockId = 64'h0011_22FF_FE00_0001;  // this node
+  localparam logic [63:0] NewClockId = 64'h0011_22FF_FE00_0002;  // committed later
   localparam int FirstGaps[6] = '{0, 1, 3, 6, 8, 12};  // cycles between the first copies
 
   logic clk = 1'b0;
@@ -35,6 +36,7 @@ module tb;
   logic signed [31:0]               offset_ns;
   logic signed [31:0]               freq;
   servo_evt_t                       evt;
+  logic        [63:0]               own_id = OwnClockId;
 
   rsp_timebase u_timebase (
       .clk         (clk),
@@ -50,7 +52,7 @@ module tb;
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .clock_id  (OwnClockId),
+      .clock_id  (own_id),
       .ptp_i     (ptp),
       .link_delay(link_q),
       .time_i    (time_bus),
@@ -560,6 +562,20 @@ module tb;
                                                    got_samples - samples_before));
     check(got_lost == lost_before, "own two-step Syncs never pending");
     cfg.any_gm = 1'b0;
+
+    // A commit of a new identity between a two-step Sync and its Follow_Up leaves the Sync
+    // pending, and the Follow_Up completes it.
+    fork
+      send_sync(0, 713, 0.0, 1, GmIdentity, 1);
+      begin
+        repeat (10) @(negedge clk);
+        own_id = NewClockId;
+      end
+    join
+    settle_interval(Window + 80);
+    compare_outputs("two-step Sync across an identity commit");
+    check(got_samples == samples_before + 1, "the Sync across the commit is used");
+    own_id = OwnClockId;
   endtask
 
   // An origin of 10^9 ns or more never steps, is counted, and the next good Sync steps.
