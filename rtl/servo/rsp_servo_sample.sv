@@ -50,7 +50,8 @@ module rsp_servo_sample
   // PENDING TWO-STEP SYNCS AND PER-PORT OUTPUT
   // The stale and own-clock checks reach only the valid flags. The data registers load
   // on every candidate record, which is safe because a port's stale records all come
-  // before its first fresh one, and nothing is valid in between.
+  // before its first fresh one, and nothing is valid in between. For the same reason a
+  // stale Sync never finds a pending one, so the lost count leaves the stale check out.
   logic          [NUM_GMII-1:0] out_valid;
   servo_sample_t                out_sample                  [NUM_GMII];
   logic          [NUM_GMII-1:0] out_bad;
@@ -115,7 +116,7 @@ module rsp_servo_sample
       end
     end
 
-    assign lost[port] = two_step && pend_valid;
+    assign lost[port] = two_step_data && !own && pend_valid;
     assign out_load[port] = one_step_data || match;
     assign out_arm[port] = one_step || match;
 
