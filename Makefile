@@ -103,10 +103,12 @@ servo-model:
 model:
 	python3 dv/model/run_models.py
 
-# FORMAL PROOFS (outside CI)
+# FORMAL PROOFS
 # One or more proofs by unit or unit:task: make formal ONLY="commit dupdisc:first_copy"
+# Three tasks at once keep the run within its share of the CI time beside the other targets.
+FORMAL_JOBS ?= 3
 formal:
-	python3 dv/formal/run_formal.py $(ONLY)
+	python3 dv/formal/run_formal.py --jobs $(FORMAL_JOBS) $(ONLY)
 
 # MEASUREMENTS
 latency:

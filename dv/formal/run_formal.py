@@ -54,17 +54,58 @@ PLANTED = [
      "copy[p] = pending[p] && !retiring[p] &&"),
 ]
 
-TOOLS = ["sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2"]
+# Programs behind each engine of the [engines] sections; sby and yosys run every task.
+BASE_TOOLS = ["sby", "yosys"]
+ENGINE_TOOLS = {
+    "smtbmc": ["yosys-smtbmc"],
+    "abc": ["yosys-abc"],
+    "btor": [],
+}
+SOLVER_TOOLS = {
+    "yices": "yices-smt2",
+    "bitwuzla": "bitwuzla",
+    "boolector": "boolector",
+    "z3": "z3",
+    "btormc": "btormc",
+    "pono": "pono",
+}
+
+
+def engine_tools(sby_file):
+    """The programs named by the [engines] section of one proof script, by task or for all."""
+    tools = set()
+    section = None
+    for line in sby_file.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("[") and line.endswith("]"):
+            section = line[1:-1]
+            continue
+        if section != "engines" or not line or line.startswith("#"):
+            continue
+        words = line.split(":", 1)[-1].split() if ":" in line.split()[0] else line.split()
+        if words[0] not in ENGINE_TOOLS:
+            sys.exit(f"run_formal: {sby_file.name} names an unknown engine {words[0]}")
+        tools.update(ENGINE_TOOLS[words[0]])
+        for word in words[1:]:
+            if word in SOLVER_TOOLS:
+                tools.add(SOLVER_TOOLS[word])
+        if words[0] == "smtbmc" and not any(word in SOLVER_TOOLS for word in words[1:]):
+            tools.add("yices-smt2")
+    return tools
 
 
 def check_tools():
-    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    needed = set(BASE_TOOLS)
+    for sby_file in sorted(FORMAL.glob("*/*.sby")):
+        needed |= engine_tools(sby_file)
+    missing = sorted(tool for tool in needed if shutil.which(tool) is None)
     if missing:
         sys.exit(f"run_formal: missing tools: {', '.join(missing)}")
     probe = subprocess.run(["yosys", "-q", "-p", "help read_slang"], stdout=subprocess.DEVNULL,
                            stderr=subprocess.DEVNULL)
     if probe.returncode != 0:
         sys.exit("run_formal: this yosys has no read_slang front end")
+    return sorted(needed)
 
 
 def descendants(pid):
@@ -149,12 +190,16 @@ def planted_copy(unit, rtl_file, old, new, folder):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("only", nargs="*", help="unit or unit:task to run")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("NPROC", "2")))
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--no-planted", action="store_true")
     parser.add_argument("--planted-only", action="store_true")
+    parser.add_argument("--check-tools", action="store_true", help="check the tools and stop")
     args = parser.parse_args()
 
-    check_tools()
+    tools = check_tools()
+    if args.check_tools:
+        print(f"run_formal: found {' '.join(tools)}")
+        return 0
     build = (ROOT / os.environ.get("BUILD", "build") / "formal").resolve()
     chosen = [p for p in PROOFS
               if not args.only or p[0] in args.only or f"{p[0]}:{p[1]}" in args.only]
@@ -183,15 +228,24 @@ def main():
         jobs += [(planted, item) for item in PLANTED
                  if not args.only or item[0] in args.only or f"{item[0]}:{item[1]}" in args.only]
 
+    # Longest limits first, so that the slowest task does not start last.
+    def limit_of(job):
+        item = job[1]
+        return next(p[3] for p in PROOFS if p[0] == item[0] and p[1] == item[1])
+
+    start = time.time()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda job: job[0](job[1]), jobs))
+        futures = {id(job): pool.submit(job[0], job[1])
+                   for job in sorted(jobs, key=limit_of, reverse=True)}
+        results = [futures[id(job)].result() for job in jobs]
 
     failures = 0
     print(f"{'proof':32} {'kind':20} {'status':8} {'seconds':>8}")
     for name, reach, status, seconds, ok, log in results:
         print(f"{name:32} {reach:20} {status:8} {seconds:8.0f}{'' if ok else '  FAILED ' + str(log)}")
         failures += not ok
-    print(f"{len(results) - failures} passed, {failures} failed")
+    print(f"{len(results) - failures} passed, {failures} failed, {time.time() - start:.0f} s "
+          f"with {args.jobs} at once")
     return 1 if failures else 0
 
 
