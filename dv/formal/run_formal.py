@@ -16,7 +16,7 @@ FORMAL = ROOT / "dv" / "formal"
 
 # unit folder, task, what a pass means, time limit in seconds
 PROOFS = [
-    ("dupdisc", "first_copy", "bmc", 420),
+    ("dupdisc", "first_copy", "prove", 420),
     ("dupdisc", "host_once", "bmc", 420),
     ("dupdisc", "reach", "cover", 300),
     ("fwd", "originator", "bmc", 420),
@@ -182,6 +182,7 @@ def planted_copy(unit, rtl_file, old, new, folder):
     if tree.exists():
         shutil.rmtree(tree)
     shutil.copytree(FORMAL / unit, tree / "dv" / "formal" / unit)
+    shutil.copytree(FORMAL / "common", tree / "dv" / "formal" / "common")
     shutil.copytree(ROOT / "rtl", tree / "rtl")
     (tree / rtl_file).write_text(source.replace(old, new))
     return tree / "dv" / "formal" / unit / f"{unit}.sby"

@@ -313,6 +313,12 @@ module rsp_dupdisc_chk
   a_write_back_in_write_slot :
   assert property (wb_valid |-> phase);
 
+  a_read_in_write_slot :
+  assert property (rd_valid |-> phase);
+
+  a_compare_in_read_slot :
+  assert property (cmp_valid |-> !phase);
+
   a_one_in_flight :
   assert property (!(rd_valid && cmp_valid));
 

@@ -4,8 +4,8 @@ host_once
 reach
 
 [options]
-first_copy: mode bmc
-first_copy: depth 23
+first_copy: mode prove
+first_copy: depth 14
 host_once: mode bmc
 host_once: depth 18
 reach: mode cover
@@ -13,7 +13,7 @@ reach: depth 30
 multiclock off
 
 [engines]
-first_copy: abc bmc3
+first_copy: smtbmc bitwuzla
 host_once: abc bmc3
 reach: smtbmc yices
 
@@ -33,4 +33,5 @@ files.f
 rsp_dupdisc_hash.sv
 ../../../rtl/dupdisc/rsp_dupdisc_walk.sv
 ../../../rtl/dupdisc/rsp_dupdisc.sv
+../common/fv_ram_view.sv
 fv_dupdisc.sv

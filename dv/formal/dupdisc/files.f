@@ -5,4 +5,5 @@ rsp_ram_sp.sv
 rsp_dupdisc_hash.sv
 rsp_dupdisc_walk.sv
 rsp_dupdisc.sv
+fv_ram_view.sv
 fv_dupdisc.sv

@@ -214,6 +214,94 @@ module fv_dupdisc
   assert property (@(posedge clk) !once_check || once_ok);
 `endif
 
+`ifdef CHECK_FIRST_COPY
+  // INDUCTION INVARIANTS
+  // The client requests in the pipeline, oldest first, are the tracked ones, issues fall in the
+  // read half, and until the watched key's first answer no entry on its way to or in a RAM holds
+  // the key.
+  function automatic logic watched_entry(input entry_t entry, input dup_key_t key,
+                                         input logic domain, input logic [EPOCH_W-1:0] epoch);
+    return entry.valid && entry.key == key && entry.domain == domain && entry.epoch == epoch;
+  endfunction
+
+  function automatic logic tracked(input track_t slot, input dup_req_t stage, input dup_key_t key,
+                                   input logic domain, input logic [EPOCH_W-1:0] epoch);
+    return slot.watched == (stage.key == key && stage.domain == domain && stage.epoch == epoch)
+        && slot.kind == stage.kind && slot.cand == stage.cand
+        && slot.arrival_set == stage.arrival_set && slot.arrival == stage.arrival;
+  endfunction
+
+  logic wb_client;
+  logic cmp_client;
+  logic rd_client;
+  logic hold_client;
+  logic [2:0] cmp_slot;
+  logic [2:0] rd_slot;
+  logic [2:0] hold_slot;
+  logic cmp_watched;
+
+  assign wb_client   = u_dut.wb_valid && !u_dut.wb_walk;
+  assign cmp_client  = u_dut.cmp_valid && !u_dut.cmp_walk;
+  assign rd_client   = u_dut.rd_valid && !u_dut.rd_walk;
+  assign hold_client = u_dut.hold_valid;
+  assign cmp_slot    = 3'(wb_client);
+  assign rd_slot     = cmp_slot + 3'(cmp_client);
+  assign hold_slot   = rd_slot + 3'(rd_client);
+  assign cmp_watched = u_dut.cmp_req.key == watch_key && u_dut.cmp_req.domain == watch_domain
+      && u_dut.cmp_req.epoch == watch_epoch;
+
+  i_track_count :
+  assert property (@(posedge clk) !rst_n || 32'(track_count) == 32'(hold_slot) + 32'(hold_client));
+
+  i_cmp_tracked :
+  assert property (@(posedge clk) !(rst_n && cmp_client)
+      || tracked(track[cmp_slot], u_dut.cmp_req, watch_key, watch_domain, watch_epoch));
+
+  i_rd_tracked :
+  assert property (@(posedge clk) !(rst_n && rd_client)
+      || tracked(track[rd_slot], u_dut.rd_req, watch_key, watch_domain, watch_epoch));
+
+  i_hold_tracked :
+  assert property (@(posedge clk) !(rst_n && hold_client)
+      || tracked(track[hold_slot], u_dut.hold_req, watch_key, watch_domain, watch_epoch));
+
+  i_init :
+  assert property (@(posedge clk) !rst_n || u_dut.init_done == !u_dut.init_active);
+
+  i_read_half :
+  assert property (@(posedge clk) !rst_n || ((!u_dut.rd_valid || u_dut.phase)
+      && (!u_dut.cmp_valid || !u_dut.phase) && (!u_dut.wb_valid || u_dut.phase)));
+
+  i_cmp_no_hit :
+  assert property (@(posedge clk) !(rst_n && !watch_seen && cmp_client && cmp_watched)
+      || u_dut.cmp_hit == '0);
+
+  i_wb_only_first :
+  assert property (@(posedge clk) !(rst_n && !watch_seen && u_dut.wb_valid && u_dut.wb_we != '0
+      && watched_entry(u_dut.wb_entry, watch_key, watch_domain, watch_epoch))
+      || (wb_client && head.watched && head.kind != DUP_UNDO));
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_inv_way
+    i_way_init :
+    assert property (@(posedge clk) !rst_n || u_dut.g_way[w].way_init == u_dut.init_active);
+
+    i_rd_clean :
+    assert property (@(posedge clk) !(rst_n && !watch_seen && u_dut.rd_valid)
+        || !watched_entry(u_dut.rd_entry[w], watch_key, watch_domain, watch_epoch));
+
+    i_cmp_clean :
+    assert property (@(posedge clk) !(rst_n && !watch_seen && u_dut.cmp_valid)
+        || !watched_entry(u_dut.cmp_entry[w], watch_key, watch_domain, watch_epoch));
+
+    for (genvar set = 0; set < 2 ** SET_W; set++) begin : g_inv_set
+      i_ram_clean :
+      assert property (@(posedge clk) !(rst_n && !watch_seen
+          && (u_dut.init_done || 32'(u_dut.init_set) > set)) || !watched_entry(
+          u_dut.g_way[w].u_ram.u_view.words[set], watch_key, watch_domain, watch_epoch));
+    end
+  end
+`endif
+
   p_track_bounded :
   assert property (@(posedge clk) !rst_n || 32'(track_count) <= 4);
 
@@ -226,3 +314,12 @@ module fv_dupdisc
       && head.cand[HOST_PORT]);
 
 endmodule
+
+// RAM VIEW
+bind rsp_ram_sp fv_ram_view #(
+    .WIDTH(WIDTH),
+    .WORDS(2 ** AddrW)
+) u_view (
+    .mem  (g_flops.mem),
+    .words()
+);
