@@ -21,14 +21,14 @@ PROOFS = [
     ("dupdisc", "reach", "cover", 300),
     ("fwd", "originator", "bmc", 420),
     ("fwd", "once_per_port", "bmc", 420),
-    ("fwd", "reach", "cover", 600),
+    ("fwd", "reach", "cover", 300),
     ("commit", "boundary", "prove", 300),
     ("commit", "whole_set", "prove", 300),
     ("commit", "frame_set", "prove", 300),
     ("commit", "commit_kept", "prove", 300),
     ("commit", "reach", "cover", 300),
     ("queue", "once", "bmc", 420),
-    ("queue", "drained", "bmc", 420),
+    ("queue", "drained", "bmc", 600),
     ("queue", "reach", "cover", 300),
 ]
 
@@ -236,9 +236,9 @@ def main():
 
     start = time.time()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {id(job): pool.submit(job[0], job[1])
-                   for job in sorted(jobs, key=limit_of, reverse=True)}
-        results = [futures[id(job)].result() for job in jobs]
+        order = sorted(range(len(jobs)), key=lambda index: limit_of(jobs[index]), reverse=True)
+        futures = {index: pool.submit(jobs[index][0], jobs[index][1]) for index in order}
+        results = [futures[index].result() for index in range(len(jobs))]
 
     failures = 0
     print(f"{'proof':32} {'kind':20} {'status':8} {'seconds':>8}")

@@ -10,12 +10,13 @@ reach: mode cover
 originator: depth 15
 once_per_port: depth 15
 reach: depth 13
+reach: vcd off
 multiclock off
 
 [engines]
 originator: abc bmc3
 once_per_port: abc bmc3
-reach: smtbmc yices
+reach: smtbmc bitwuzla
 
 [script]
 originator: read_slang -DCHECK_ORIGINATOR --top fv_fwd -f files.f
