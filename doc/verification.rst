@@ -831,7 +831,7 @@ Assumptions
 Formal proofs
 -------------
 
-The five properties that the requirements ask to prove formally (duplicate discard, forwarding, commit and the queues) are checked with SymbiYosys, outside CI, by ``make formal`` (``make formal ONLY="commit queue:once"`` runs a part). Each unit has a proof harness in ``dv/formal/<unit>/``: a module that instantiates the unit at a small size, drives every input freely except where an environment rule of the specification constrains it, follows one frame, key or port chosen as a free constant, and states the property. One SymbiYosys task checks one property.
+The five properties that the requirements ask to prove formally (duplicate discard, forwarding, commit and the queues) are checked with SymbiYosys by ``make formal`` (``make formal ONLY="commit queue:once"`` runs a part). ``.ci/run`` runs it after the other targets. Each unit has a proof harness in ``dv/formal/<unit>/``: a module that instantiates the unit at a small size, drives every input freely except where an environment rule of the specification constrains it, follows one frame, key or port chosen as a free constant, and states the property. One SymbiYosys task checks one property.
 
 Yosys reads the design through its ``read_slang`` front end, which takes immediate assertions and assumptions and a clocked ``assert property`` of one expression, but no implication or sequence. Every property in a harness is therefore written as ``assert property (@(posedge clk) !condition || expected)``, with the history it needs kept in harness registers. The same property is also written as concurrent SVA in the unit's bound checker, so it is checked in every simulation that binds the checkers. The checker follows the frames that the tests send, where the harness follows any frame the prover chooses.
 
@@ -855,7 +855,9 @@ A proof fails the target unless it passes. A property that fails, an engine erro
    * - ``commit:boundary``
      - a ring port copies while its receive side is busy
 
-The run needs ``sby``, a ``yosys`` with the ``read_slang`` front end, ``yosys-abc`` and ``yices-smt2``. Debian packages no SymbiYosys, no Yices and no ``read_slang`` for its Yosys, so ``.ci/run`` installs none of them. ``.ci/run formal`` checks that each is present and fails when one is missing, and the driver makes the same check.
+The run needs ``sby`` and a ``yosys`` with the ``read_slang`` front end, and each engine named in the ``[engines]`` sections of the proof scripts: ``yosys-abc`` for ``abc``, ``yosys-smtbmc`` for ``smtbmc``, and the solver it names (``yices-smt2`` and ``bitwuzla`` today). The driver reads that list from the scripts and fails when a program is missing (``run_formal.py --check-tools`` makes only this check). Debian packages no SymbiYosys, no Yices and no ``read_slang`` for its Yosys, so ``.ci/run`` installs none of them. It makes the check before the other targets start, so a machine without the tools fails at once.
+
+``make formal`` runs three tasks at once (``FORMAL_JOBS``), the tasks with the longest time limits first. Each task has a time limit in ``dv/formal/run_formal.py``, set so that it holds with the machine busy with other jobs.
 
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -892,9 +894,9 @@ Two harnesses read a stand-in module from their own folder in place of a unit fi
 Proofs
 ~~~~~~
 
-A bounded proof with depth N checks every run of N cycles from reset, and the first cycle holds the reset. An induction proof holds for every reachable state. The commit logic is proved by induction, and the other units only up to the depths given.
+A bounded proof with depth N checks every run of N cycles from reset, and the first cycle holds the reset. An induction proof holds for every reachable state. The commit logic and the first-copy rule of the duplicate table are proved by k-induction, and the other properties only up to the depths given.
 
-The depths are set by the time limit of 420 s per task with two tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. We lowered ``dupdisc:first_copy`` from 24 to 23 and ``queue:once`` from 16 to 13 cycles, because the last steps no longer finished in time. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. The planted fault of ``queue:once`` shows in cycle 13, the last one the bound checks. The cover task ``fwd:reach`` has 600 s instead of 300 s since the QuadBox added the other ring's ports to the forwarding candidates. It took 195 s alone and ran past 300 s two at a time on a loaded machine.
+The depths are set by the time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. We lowered ``queue:once`` from 16 to 13 cycles, because the last steps no longer finished in time. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. The planted fault of ``queue:once`` shows in cycle 13, the last one the bound checks. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. ``queue:drained`` has 600 s, because its 54 steps took 206 s with three tasks at once on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -909,66 +911,88 @@ The depths are set by the time limit of 420 s per task with two tasks running at
      - ``rsp_dupdisc``
      - ``p_first_copy_kept``
      - ``a_first_copy_kept``
-     - bounded, depth 23
-     - pass, 56 s
+     - induction, k = 3
+     - pass, 33 s
    * - the host is granted a key at most once within the forget time, unless an eviction, a sweep of another epoch or a request of another epoch of its domain intervened
      - ``rsp_dupdisc``
      - ``p_host_once``
      - ``a_host_once``
      - bounded, depth 18
-     - pass, 14 s
+     - pass, 36 s
    * - no copy of a frame goes back out its ingress port, and a ring frame from this node gets no ring copy
      - ``rsp_fwd``
      - ``p_not_to_ingress``, ``p_not_back_on_ring``
      - ``a_never_ingress``, ``a_never_originator``
      - bounded, depth 15
-     - pass, 63 s
+     - pass, 108 s
    * - no frame is queued twice for one egress port
      - ``rsp_fwd``
      - ``p_once_per_port``
      - ``a_once_per_port``
      - bounded, depth 15
-     - pass, 57 s
+     - pass, 89 s
    * - a port copies its set only when its receive side is not busy
      - ``rsp_csr_commit``
      - ``p_copy_at_boundary``
      - ``a_copy_when_idle``
      - induction
-     - pass, 2 s
+     - pass, 5 s
    * - the active set changes only when the index flips, and then to the whole shadow set (for a commit named before the copy) or to the whole previous active set (a round copy), the epoch aside
      - ``rsp_csr_commit``
      - ``p_whole_set``, ``p_active_held``
      - ``a_whole_set``, ``a_active_held``
      - induction
-     - pass, 3 s
+     - pass, 8 s
    * - a set is never written while a frame that started under it is in flight
      - ``rsp_csr_commit``
      - ``p_frame_set_held``, ``p_frame_set_held_1``
      - ``a_frame_set_held``
      - induction
-     - pass, 3 s
+     - pass, 7 s
    * - a port named by ``COMMIT`` stays pending until a copy that began after the write
      - ``rsp_csr_commit``
      - ``p_commit_kept``
      - ``a_commit_kept``
      - induction
-     - pass, 2 s
+     - pass, 5 s
    * - a queued copy leaves at most once, only after it came in, and only at its own egress
      - ``rsp_queue``
      - ``p_taken_once``, ``p_taken_at_egress``
      - ``a_taken_once``, ``a_deq_egress``
      - bounded, depth 13
-     - pass, 25 s
+     - pass, 45 s
    * - a queued copy leaves within 40 cycles after the last enqueue when every reader is ready
      - ``rsp_queue``
      - ``p_nothing_lost``
      - none
      - bounded, depth 54
-     - pass, 133 s
+     - pass, 189 s
 
 The duplicate-table tasks also assert that at most four requests are outstanding and that no response comes without a request. Each harness also has a cover task (``reach``) that must reach a case where the property bites: a second host grant offered for a live key, two copies queued for the watched frame, a shadow copy that changes the node address, a watched copy taken several cycles after it came in. The induction proofs of the commit logic hold with two helper assertions, which are proved with them: the harness's pending bit of the watched port follows the design's user pending bit, and a frame in flight under the previous set keeps the port retiring.
 
-The table gives the results of one run of ``make formal NPROC=2`` on this tree. The four cover tasks were reached (in 3 s, 162 s, 2 s and 37 s), the six planted faults each made their task fail, and the whole run took 325 s on a machine that other jobs kept loaded.
+The table gives the results of one run of ``make formal`` on this tree, three tasks at once. The four cover tasks were reached (in 5 s, 55 s, 4 s and 53 s), the six planted faults each made their task fail, and the whole run took 289 s on a machine that other jobs kept loaded.
+
+Induction
+~~~~~~~~~
+
+An induction task runs a base case from reset and an induction step to the depth of its script. The step starts from any state in which the assertions held for k cycles, so a true property often needs helper assertions that rule out states reset never reaches. The helpers are asserted with the property and are proved with it.
+
+``dupdisc:first_copy`` closes at k = 3 with Bitwuzla. Yices did not finish the three-cycle step within five minutes, so the task names ``smtbmc bitwuzla``. Its helpers (``i_*`` in ``fv_dupdisc``) state that:
+
+* the client requests in the holding register and the read, compare and write-back stages are, oldest first, the requests the harness tracks, with the same count, kind, candidates and arrival;
+* the read and write-back stages fall in the write half of the slot and the compare stage in the read half, and every way's init copy follows the init state;
+* until the watched key's first answer, no word of a way RAM that init has cleared, no entry in the read or compare stage and no hit of the compare stage holds the key, and a write-back of the key is that first answer itself.
+
+The slot rules are also in the table's checker (``a_read_in_write_slot``, ``a_compare_in_read_slot`` beside ``a_write_back_in_write_slot``). The other helpers name the harness's tracked requests and watched key, so they have no checker form.
+
+The RAM words are read through ``fv_ram_view`` (``dv/formal/common``), which the harness binds into ``rsp_ram_sp`` and which hands the flop array over as a port. The view only reads the words, so the unit is proved as shipped. We use it because ``read_slang`` reads no memory through a hierarchical name. The base case runs 14 cycles, so that the planted fault of this task fails it on a real trace (in cycle 12 through the helper ``i_cmp_no_hit``, one cycle before the property itself).
+
+The other properties stay bounded:
+
+* ``dupdisc:host_once`` needs, besides the helpers above, that the watched entry stays in its way with the host bit firm and a stamp that follows the harness's age count, and that no other copy of the key is live. The last holds because the walk removes every expired entry before the age clock wraps. That is a bound over the walk's period rather than a fact of one state, and we have not written it as an invariant.
+* ``queue:once`` needs the invariants of the linked lists: every pool entry lies in exactly one list, in the free list or in the allocation register, the next RAM links each list from its head to its tail, and every presented or pending entry is the head of its list. ``abc pdr`` on the harness without helpers ran for 720 s and reached frame 10 without a result.
+* ``fwd:originator`` and ``fwd:once_per_port`` need invariants over the frame contexts, the parked decisions and the requests waiting for the duplicate table. ``abc pdr`` on ``fwd:once_per_port`` ran for 720 s and reached frame 9 without a result.
+* ``queue:drained`` bounds the time to drain after the last enqueue, which a bounded run states directly.
 
 Findings
 ~~~~~~~~
