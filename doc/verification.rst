@@ -881,7 +881,7 @@ Sizes and assumptions
      - four pool entries (``ENTRIES`` = 4), copies for egress ports 0 and 1
      - reset in the first cycle only, an enqueue held until taken, one reservation or return per cycle, a handle used by one copy at a time, ring and local limits constant, and for the drain check every reader ready in every cycle
 
-The parameters ``ENTRIES`` of ``rsp_queue`` and ``SET_W``, ``AGE_SHIFT`` and ``WALK_STARVE`` of ``rsp_dupdisc`` default to the shipped values. The limits on keys, ports and egress ports only keep the search small. They narrow what a bounded proof covers and are not rules of the specification.
+The parameters ``ENTRIES`` of ``rsp_queue`` and ``SET_W``, ``AGE_SHIFT`` and ``WALK_STARVE`` of ``rsp_dupdisc`` default to the shipped values. The limits on keys, ports and egress ports only keep the search small. They narrow what each proof covers, by induction as well as bounded, and are not rules of the specification.
 
 Abstractions
 ~~~~~~~~~~~~
