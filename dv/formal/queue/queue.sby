@@ -7,13 +7,13 @@ reach
 once: mode bmc
 drained: mode bmc
 reach: mode cover
-once: depth 13
+once: depth 15
 drained: depth 54
 reach: depth 12
 multiclock off
 
 [engines]
-once: abc bmc3
+once: smtbmc bitwuzla
 drained: abc bmc3
 reach: smtbmc yices
 
