@@ -896,7 +896,9 @@ Proofs
 
 A bounded proof with depth N checks every run of N cycles from reset, and the first cycle holds the reset. An induction proof holds for every reachable state. The commit logic and the first-copy rule of the duplicate table are proved by k-induction, and the other properties only up to the depths given.
 
-The depths are set by the time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. We lowered ``queue:once`` from 16 to 13 cycles, because the last steps no longer finished in time. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. The planted fault of ``queue:once`` shows in cycle 13, the last one the bound checks. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. ``queue:drained`` has 600 s, because its 54 steps took 206 s with three tasks at once on a loaded machine.
+The depths are set by the time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. ``queue:once`` was lowered from 16 to 13 cycles with ABC, because the last steps no longer finished in time. It now runs 15 cycles with Bitwuzla, which took 33 s on a loaded machine, where 16 cycles took 240 s. Its planted fault shows in cycle 13.
+
+We tried Bitwuzla on the slower tasks and use it where it was faster: the first-copy induction, ``queue:once`` and the forwarding cover. On ``fwd:once_per_port`` it took 194 s, against 89 s to 188 s with ABC in our runs, so the bounded forwarding and host-once tasks keep ABC. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. ``queue:drained`` has 600 s, because its 54 steps took 206 s with three tasks at once on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -959,7 +961,7 @@ The depths are set by the time limit of 420 s per task with several tasks runnin
      - ``rsp_queue``
      - ``p_taken_once``, ``p_taken_at_egress``
      - ``a_taken_once``, ``a_deq_egress``
-     - bounded, depth 13
+     - bounded, depth 15
      - pass, 45 s
    * - a queued copy leaves within 40 cycles after the last enqueue when every reader is ready
      - ``rsp_queue``
