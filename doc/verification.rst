@@ -914,65 +914,65 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
      - ``p_first_copy_kept``
      - ``a_first_copy_kept``
      - induction, k = 3
-     - pass, 33 s
+     - pass, 23 s
    * - the host is granted a key at most once within the forget time, unless an eviction, a sweep of another epoch or a request of another epoch of its domain intervened
      - ``rsp_dupdisc``
      - ``p_host_once``
      - ``a_host_once``
      - bounded, depth 18
-     - pass, 36 s
+     - pass, 29 s
    * - no copy of a frame goes back out its ingress port, and a ring frame from this node gets no ring copy
      - ``rsp_fwd``
      - ``p_not_to_ingress``, ``p_not_back_on_ring``
      - ``a_never_ingress``, ``a_never_originator``
      - bounded, depth 15
-     - pass, 108 s
+     - pass, 98 s
    * - no frame is queued twice for one egress port
      - ``rsp_fwd``
      - ``p_once_per_port``
      - ``a_once_per_port``
      - bounded, depth 15
-     - pass, 89 s
+     - pass, 74 s
    * - a port copies its set only when its receive side is not busy
      - ``rsp_csr_commit``
      - ``p_copy_at_boundary``
      - ``a_copy_when_idle``
      - induction
-     - pass, 5 s
+     - pass, 3 s
    * - the active set changes only when the index flips, and then to the whole shadow set (for a commit named before the copy) or to the whole previous active set (a round copy), the epoch aside
      - ``rsp_csr_commit``
      - ``p_whole_set``, ``p_active_held``
      - ``a_whole_set``, ``a_active_held``
      - induction
-     - pass, 8 s
+     - pass, 6 s
    * - a set is never written while a frame that started under it is in flight
      - ``rsp_csr_commit``
      - ``p_frame_set_held``, ``p_frame_set_held_1``
      - ``a_frame_set_held``
      - induction
-     - pass, 7 s
+     - pass, 5 s
    * - a port named by ``COMMIT`` stays pending until a copy that began after the write
      - ``rsp_csr_commit``
      - ``p_commit_kept``
      - ``a_commit_kept``
      - induction
-     - pass, 5 s
+     - pass, 3 s
    * - a queued copy leaves at most once, only after it came in, and only at its own egress
      - ``rsp_queue``
      - ``p_taken_once``, ``p_taken_at_egress``
      - ``a_taken_once``, ``a_deq_egress``
      - bounded, depth 15
-     - pass, 45 s
+     - pass, 44 s
    * - a queued copy leaves within 40 cycles after the last enqueue when every reader is ready
      - ``rsp_queue``
      - ``p_nothing_lost``
      - none
      - bounded, depth 54
-     - pass, 189 s
+     - pass, 171 s
 
 The duplicate-table tasks also assert that at most four requests are outstanding and that no response comes without a request. Each harness also has a cover task (``reach``) that must reach a case where the property bites: a second host grant offered for a live key, two copies queued for the watched frame, a shadow copy that changes the node address, a watched copy taken several cycles after it came in. The induction proofs of the commit logic hold with two helper assertions, which are proved with them: the harness's pending bit of the watched port follows the design's user pending bit, and a frame in flight under the previous set keeps the port retiring.
 
-The table gives the results of one run of ``make formal`` on this tree, three tasks at once. The four cover tasks were reached (in 5 s, 55 s, 4 s and 53 s), the six planted faults each made their task fail, and the whole run took 289 s on a machine that other jobs kept loaded.
+The table gives the results of one run of ``make formal`` on this tree, three tasks at once. The four cover tasks were reached (in 5 s, 47 s, 3 s and 48 s), the six planted faults each made their task fail, and the whole run took 254 s on a machine that other jobs kept loaded.
 
 Induction
 ~~~~~~~~~
