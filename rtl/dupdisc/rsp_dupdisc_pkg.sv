@@ -49,6 +49,12 @@ package rsp_dupdisc_pkg;
             end
           end
         end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (arrival_set && arrival == port_t'(p) && old[p] == PST_CLEAR) begin
+            result.state[p] = PST_PROV;
+            result.grant[p] = 1'b1;
+          end
+        end
       end
 
       DUP_END: begin

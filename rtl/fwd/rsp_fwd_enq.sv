@@ -32,7 +32,6 @@ module rsp_fwd_enq
     output port_t host_port,
     output logic host_unique,
     output logic host_dup,
-    input logic park_free,  // a parking slot is free
     output logic park_valid,
     output ctx_t park_ctx,
     output logic wake,  // an end-time response of a record was taken
@@ -89,10 +88,10 @@ module rsp_fwd_enq
 
   // GRANTS
   // End-time candidates that another copy still holds provisional keep their reservation and
-  // wait in a parking slot. Without a free slot they are returned as refused.
+  // wait in the parking slot of the ingress port.
   assign grant_now = head_ctx.req ? (head_grant & head_ctx.rsv) : head_ctx.rsv;
   assign waiting = (head_ctx.last && head_ctx.req) ? (head_defer & head_ctx.rsv) : '0;
-  assign parking = waiting != '0 && park_free;
+  assign parking = waiting != '0;
   assign returns = head_ctx.rsv & ~grant_now & ~(parking ? waiting : '0);
 
   // Counted ports granted at the header count with the end. A decision that parks a counted
@@ -124,7 +123,9 @@ module rsp_fwd_enq
 
   assign wb_valid = load && head_ctx.hdr;
   assign wb_port = head_ctx.ingress;
-  assign wb_grant = grant_now;
+  // The ingress mark of a header request comes back as a grant of the ingress port. It is kept
+  // with the header grants, so that the end confirms or undoes it, and is never queued.
+  assign wb_grant = grant_now | (head_ctx.req ? head_grant & (port_mask_t'(1) << head_ctx.ingress) : '0);
   assign wb_defer = head_defer;
 
   // PARKING

@@ -5,7 +5,7 @@ package rsp_fwd_pkg;
   localparam int CTX_DEPTH = 2 ** DUP_TAG_W;
   localparam int INFLIGHT_W = 5;
   localparam int OWED_W = 3;
-  localparam int PARK_SLOTS = 4;  // end-time decisions waiting for another copy's end
+  localparam int PARK_SLOTS = NUM_GMII;  // one waiting end-time decision per GMII port
 
   // How a frame is handled, fixed at its header record
   typedef enum logic [3:0] {
@@ -28,6 +28,7 @@ package rsp_fwd_pkg;
     logic              ring_fwd;     // the other ring port is a candidate
     logic              link_fwd;     // the pair's interlink is a candidate
     logic              use_hdr;      // a header-time job was issued
+    logic              hdr_cut;      // that job cut the frame through
     logic              ptp;
     logic              ptp_event;    // one-step Sync, rewritten on ring egress
     logic              hold_sync;    // two-step Sync, handed to the step converter at its end

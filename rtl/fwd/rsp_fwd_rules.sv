@@ -138,6 +138,12 @@ module rsp_fwd_rules
   assign cross_cand = cross_bits & ((cross_a_up ? port_mask_t'(1) << cross_a : '0)
       | (cross_b_up ? port_mask_t'(1) << cross_b : '0));
 
+  // Other ring of a host frame's QuadBox pair
+  port_mask_t host_cross;
+
+  assign host_cross = (pair_mode != MODE_QUADBOX) ? '0 : frame.host_dest[0]
+      ? {5'b0, quad_up[1:0]} : {3'b0, quad_up[3:2], 2'b0};
+
   // HEADER RECORD
   logic link_net;  // the tag's network identifier is that of the PRP interlink
 
@@ -156,6 +162,7 @@ module rsp_fwd_rules
     frame_next.link_fwd = redbox_in && !sole && (!rec.hdr.ptp || ptp_ring)
         && !(cfg_in.mode == MODE_HSR_PRP && link_net);
     frame_next.use_hdr = 1'b0;
+    frame_next.hdr_cut = 1'b0;
     frame_next.ptp = rec.hdr.ptp;
     frame_next.ptp_event = rec.hdr.ptp && rec.hdr.ptp_msg == PTP_SYNC && !rec.hdr.ptp_two_step;
     frame_next.gen = rec.hdr.gen && port == port_t'(HOST_PORT);
@@ -171,7 +178,7 @@ module rsp_fwd_rules
     frame_next.hold_sync = rec.hdr.ptp && rec.hdr.ptp_msg == PTP_SYNC && rec.hdr.ptp_two_step
         && port < port_t'(NUM_GMII);
     frame_next.vlan = rec.hdr.vlan;
-    frame_next.arrival_set = !ptp_ring;
+    frame_next.arrival_set = !ptp_ring || quad_in;
     frame_next.key.src = rec.hdr.src;
     frame_next.key.seq = rec.hdr.hsr_seq;
     frame_next.key.ptp = rec.hdr.ptp;
@@ -206,8 +213,13 @@ module rsp_fwd_rules
       frame_next.kind = FR_BAD_DEST;
     end
 
-    frame_next.use_hdr = admitted && frame_next.kind == FR_RING_TAG && rec.hdr.complete
+    // A QuadBox frame marks its ingress port at the header, so that a copy coming back round
+    // the other ring before this one ends is held for that port instead of cut through to it.
+    frame_next.hdr_cut = admitted && frame_next.kind == FR_RING_TAG && rec.hdr.complete
         && cfg_in.cut_through && frame_next.ring_fwd && hdr_cand != '0 && !frame_next.hold_sync;
+    frame_next.use_hdr = frame_next.hdr_cut || (admitted && quad_in
+        && frame_next.kind == FR_RING_TAG && rec.hdr.complete && frame_next.ring_fwd
+        && !frame_next.hold_sync);
   end
 
   assign hdr_cand = (other_up ? other_bit : '0) | cross_cand;
@@ -268,13 +280,13 @@ module rsp_fwd_rules
     job_valid = admitted && (rec.last || frame_next.use_hdr) && !hold_valid;
 
     if (!rec.last) begin
-      // Cut-through copy to the other ring port
+      // Cut-through copy to the other ring port, and the ingress mark of a QuadBox
       job.kind = DUP_HDR;
       job.req = 1'b1;
       job.key = frame_next.key;
       job.domain = frame_next.domain;
-      job.arrival_set = 1'b0;
-      job.cand = hdr_cand;
+      job.arrival_set = quad_in;
+      job.cand = frame_next.hdr_cut ? hdr_cand : '0;
       job.prio = frame_next.prio;
       job.cut_through = 1'b1;
       job.ptp_event = frame_next.ptp_event;
@@ -286,6 +298,8 @@ module rsp_fwd_rules
       evt.err_rx = admitted && !rec.released && (errored || frame.kind == FR_BAD_DEST);
       evt.sup_rx = admitted && !rec.released && !errored && rec.fin.supervision
           && port != port_t'(HOST_PORT);
+      evt.link_tagged = admitted && !errored && is_interlink(port) && cfg_in.enable && redbox_in &&
+          frame.hsr;
 
       unique case (frame.kind)
         FR_RING_TAG: begin
@@ -295,9 +309,9 @@ module rsp_fwd_rules
             job.req  = frame.use_hdr;
           end else begin
             job.req = !frame.link_local;
-            job.cand[other] = !frame.use_hdr && frame.ring_fwd && other_up;
+            job.cand[other] = !frame.hdr_cut && frame.ring_fwd && other_up;
             job.cand[HOST_PORT] = frame.for_host && host_up;
-            if (!frame.use_hdr && frame.ring_fwd) begin
+            if (!frame.hdr_cut && frame.ring_fwd) begin
               job.cand = job.cand | cross_cand;
             end
             job.fmt_host = FMT_TAG_DEL;
@@ -371,6 +385,9 @@ module rsp_fwd_rules
             job.cand[pair_b] = pair_b_up;
             if (redbox_pair && pair_link_up && !frame.gen) begin
               job.cand = job.cand | (port_mask_t'(1) << pair_link);
+            end
+            if (!frame.gen) begin
+              job.cand = job.cand | host_cross;
             end
             job.fmt_link = (pair_mode == MODE_HSR_PRP && !frame.ptp) ? FMT_RCT_ADD : FMT_ASIS;
             if (pair_mode == MODE_PRP && frame.ptp) begin

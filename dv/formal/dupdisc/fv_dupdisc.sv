@@ -87,8 +87,10 @@ module fv_dupdisc
     if (req_valid) begin
       assume (req.key[KEY_W-1:FREE_KEY_W] == watch_key[KEY_W-1:FREE_KEY_W]);
     end
+    // Forwarding never cuts through to the host, and marks only a ring port at the header.
     if (req_valid && req.kind == DUP_HDR) begin
       assume (!req.cand[HOST_PORT]);
+      assume (!req.arrival_set || req.arrival != port_t'(HOST_PORT));
     end
     if (stalled) begin
       assume (req_valid && req == stalled_req);
@@ -160,7 +162,8 @@ module fv_dupdisc
       arrival_mask[head.arrival] = 1'b1;
     end
     unique case (head.kind)
-      DUP_HDR, DUP_REG: fresh_grant = head.cand;
+      DUP_HDR: fresh_grant = head.cand | arrival_mask;
+      DUP_REG: fresh_grant = head.cand;
       DUP_END: fresh_grant = head.cand & ~arrival_mask;
       default: fresh_grant = '0;
     endcase
