@@ -870,10 +870,10 @@ Sizes and assumptions
      - Assumptions
    * - ``fv_dupdisc``
      - four ways of two sets (``SET_W`` = 1), an age unit of one cycle (``AGE_SHIFT`` = 0), the walk forced after two client issues, keys that differ from the followed key in their three lowest bits only
-     - reset in the first cycle only, a request held until it is taken, ``sweep_epoch`` stable while ``sweep_req`` is high, no header-time request names the host, ``forget_time`` constant
+     - reset in the first cycle only, a request held until it is taken, ``sweep_epoch`` stable while ``sweep_req`` is high, no header-time request names the host as a candidate or as its arrival port, ``forget_time`` constant
    * - ``fv_fwd``
      - all seven ports, records only on ports 0, 1 and 6, a duplicate table that holds at most four requests
-     - reset in the first cycle only, both configuration sets and the active index constant, each record held until taken, a header and then the end record of the same frame per port (the next header may be offered early), a buffer handle used by one frame at a time, table responses in request order with their tags, granting and deferring candidates only, never both for one port, and deferring only at header time
+     - reset in the first cycle only, both configuration sets and the active index constant, each record held until taken, a header and then the end record of the same frame per port (the next header may be offered early), a buffer handle used by one frame at a time, table responses in request order with their tags, granting candidates and the arrival port a header request marks, deferring candidates only, never granting and deferring one port, and deferring only at header time
    * - ``fv_commit``
      - the unit as shipped (seven ports, two pairs)
      - reset in the first cycle only, a frame's ``inflight`` bit rises only while its port is busy and only for the active set, no frame in flight at reset, ``sweep_done`` only while ``sweep_req`` is high
@@ -909,12 +909,12 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
      - Checker property
      - Method
      - Result
-   * - a first copy is never discarded: the first request of a key gets no hit, every candidate it asks for and no defer
+   * - a first copy is never discarded: the first request of a key gets no hit, every candidate it asks for (at header time also its arrival mark) and no defer
      - ``rsp_dupdisc``
      - ``p_first_copy_kept``
      - ``a_first_copy_kept``
      - induction, k = 3
-     - pass, 23 s
+     - pass, 40 s
    * - the host is granted a key at most once within the forget time, unless an eviction, a sweep of another epoch or a request of another epoch of its domain intervened
      - ``rsp_dupdisc``
      - ``p_host_once``
@@ -926,25 +926,25 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
      - ``p_not_to_ingress``, ``p_not_back_on_ring``
      - ``a_never_ingress``, ``a_never_originator``
      - bounded, depth 15
-     - pass, 98 s
+     - pass, 106 s
    * - no frame is queued twice for one egress port
      - ``rsp_fwd``
      - ``p_once_per_port``
      - ``a_once_per_port``
      - bounded, depth 15
-     - pass, 74 s
+     - pass, 163 s
    * - a port copies its set only when its receive side is not busy
      - ``rsp_csr_commit``
      - ``p_copy_at_boundary``
      - ``a_copy_when_idle``
      - induction
-     - pass, 3 s
+     - pass, 4 s
    * - the active set changes only when the index flips, and then to the whole shadow set (for a commit named before the copy) or to the whole previous active set (a round copy), the epoch aside
      - ``rsp_csr_commit``
      - ``p_whole_set``, ``p_active_held``
      - ``a_whole_set``, ``a_active_held``
      - induction
-     - pass, 6 s
+     - pass, 7 s
    * - a set is never written while a frame that started under it is in flight
      - ``rsp_csr_commit``
      - ``p_frame_set_held``, ``p_frame_set_held_1``
@@ -956,23 +956,23 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
      - ``p_commit_kept``
      - ``a_commit_kept``
      - induction
-     - pass, 3 s
+     - pass, 5 s
    * - a queued copy leaves at most once, only after it came in, and only at its own egress
      - ``rsp_queue``
      - ``p_taken_once``, ``p_taken_at_egress``
      - ``a_taken_once``, ``a_deq_egress``
      - bounded, depth 15
-     - pass, 44 s
+     - pass, 37 s
    * - a queued copy leaves within 40 cycles after the last enqueue when every reader is ready
      - ``rsp_queue``
      - ``p_nothing_lost``
      - none
      - bounded, depth 54
-     - pass, 171 s
+     - pass, 182 s
 
 The duplicate-table tasks also assert that at most four requests are outstanding and that no response comes without a request. Each harness also has a cover task (``reach``) that must reach a case where the property bites: a second host grant offered for a live key, two copies queued for the watched frame, a shadow copy that changes the node address, a watched copy taken several cycles after it came in. The induction proofs of the commit logic hold with two helper assertions, which are proved with them: the harness's pending bit of the watched port follows the design's user pending bit, and a frame in flight under the previous set keeps the port retiring.
 
-The table gives the results of one run of ``make formal`` on this tree, three tasks at once. The four cover tasks were reached (in 5 s, 47 s, 3 s and 48 s), the six planted faults each made their task fail, and the whole run took 254 s on a machine that other jobs kept loaded.
+The table gives the results of one run of ``make formal`` on this tree, three tasks at once. The four cover tasks were reached (in 7 s, 60 s, 4 s and 54 s), the six planted faults each made their task fail, and the whole run took 322 s on a machine that other jobs kept loaded.
 
 Induction
 ~~~~~~~~~
