@@ -71,6 +71,7 @@ class rsp_apb_master;
   task automatic write(bit [15:0] addr, bit [31:0] data, output bit err,
                        input bit [3:0] strb = 4'hF);
     bit [31:0] unused;
+    rsp_tb_stimulus::line($sformatf("n%0d apb write 0x%04x 0x%08x strb %x", node, addr, data, strb));
     transfer(1'b1, addr, data, strb, unused, err);
   endtask
 

@@ -42,8 +42,10 @@ class rsp_axis_sink;
     logic           [ 7:0] held_keep;
     bit                    ready;
     bit                    gap;
+    int                    stalls;
     forever begin
       ready = $urandom_range(99) < ready_pct;
+      if (!ready) stalls++;
       vif.tready <= ready;
       @(posedge vif.clk);
 
@@ -91,6 +93,8 @@ class rsp_axis_sink;
         packet.last_user = vif.tuser;
         packet.last_time = $realtime;
         packets.push_back(packet);
+        rsp_tb_stimulus::line($sformatf("n%0d host ready low %0d cycles up to packet %0d", node,
+                                        stalls, packets.size()));
         packet = null;
       end
     end

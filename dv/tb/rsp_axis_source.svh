@@ -36,6 +36,8 @@ class rsp_axis_source;
     packet.data = bytes;
     packet.dest = dest;
     packet.user = user;
+    rsp_tb_stimulus::line($sformatf("n%0d host send dest %0d user %0d len %0d %08x", node, dest,
+                                    user, bytes.size(), rsp_tb_stimulus::digest(bytes)));
     queued++;
     void'(pending.try_put(packet));
   endfunction
@@ -57,10 +59,12 @@ class rsp_axis_source;
     rsp_axis_packet packet;
     int beats;
     bit cut;
+    int idle;
     forever begin
       pending.get(packet);
       beats = (packet.data.size() + 7) / 8;
       cut   = 1'b0;
+      idle  = 0;
 
       // A caller woken by a delay may run before the clock edge of its time step
       @(posedge vif.clk);
@@ -71,6 +75,7 @@ class rsp_axis_source;
             99
         ) < gap_pct || (beat == 0 && vif.rst_n !== 1'b1)) begin
           vif.tvalid <= 1'b0;
+          idle++;
           @(posedge vif.clk);
         end
         for (int i = 0; i < 8; i++) begin
@@ -92,6 +97,8 @@ class rsp_axis_source;
       end
       vif.tvalid <= 1'b0;
       vif.tlast  <= 1'b0;
+      rsp_tb_stimulus::line($sformatf("n%0d host %s after %0d idle cycles", node,
+                                      cut ? "frame cut" : "frame taken", idle));
       if (cut) dropped++;
       else begin
         accept_times.push_back($realtime);

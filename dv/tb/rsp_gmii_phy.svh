@@ -63,6 +63,7 @@ class rsp_gmii_phy;
 
   // Ends the frame being sent at the next clock edge, without its remaining bytes and gap
   function void abort();
+    rsp_tb_stimulus::line($sformatf("n%0d p%0d abort", node, port));
     aborting = 1'b1;
   endfunction
 
@@ -82,15 +83,21 @@ class rsp_gmii_phy;
                                   node, port));
       return;
     end
+    rsp_tb_stimulus::line($sformatf(
+                          "n%0d p%0d send len %0d %08x fcs_bad %0d er_at %0d preamble %0d gap %0d",
+                          node, port, frame.data.size(), rsp_tb_stimulus::digest(frame.data),
+                          frame.fcs_bad, frame.er_at, frame.preamble, frame.gap));
     queued++;
     void'(pending.try_put(frame));
   endfunction
 
   function void cut_link(bit on);
+    rsp_tb_stimulus::line($sformatf("n%0d p%0d cut %0d", node, port, on));
     vif.cut = on;
   endfunction
 
   function void set_cable(realtime delay);
+    rsp_tb_stimulus::line($sformatf("n%0d p%0d cable %0.3f ns", node, port, delay));
     vif.cable_delay = delay;
   endfunction
 
@@ -126,6 +133,8 @@ class rsp_gmii_phy;
     vif.rxd = 8'h00;
     vif.rx_dv = 1'b0;
     vif.rx_er = 1'b0;
+    rsp_tb_stimulus::line($sformatf("n%0d p%0d clocks rx %0.3f ppm %0.3f ns, tx %0.3f ppm %0.3f ns",
+                                    node, port, rx_ppm, rx_phase, tx_ppm, tx_phase));
     fork
       run_rx_clock();
       run_tx_clock();

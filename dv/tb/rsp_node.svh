@@ -47,6 +47,7 @@ class rsp_node;
   endtask
 
   task power_up(int hold = 16);
+    rsp_tb_stimulus::line($sformatf("n%0d power up, core clock %0.3f ppm", node, clk_ppm));
     vif.rst_n <= 1'b0;
     vif.rx_rst_n <= '0;
     vif.tx_rst_n <= '0;
@@ -63,6 +64,7 @@ class rsp_node;
   endtask
 
   task reset_core(int hold = 8);
+    rsp_tb_stimulus::line($sformatf("n%0d core reset %0d cycles", node, hold));
     @(posedge vif.clk);
     vif.rst_n <= 1'b0;
     cycles(hold);
@@ -71,6 +73,7 @@ class rsp_node;
   endtask
 
   task reset_rx(int port, int hold = 8);
+    rsp_tb_stimulus::line($sformatf("n%0d p%0d receive reset %0d cycles", node, port, hold));
     @(posedge phys[port].vif.line_clk);
     vif.rx_rst_n[port] <= 1'b0;
     repeat (hold) @(posedge phys[port].vif.line_clk);
@@ -78,6 +81,7 @@ class rsp_node;
   endtask
 
   task reset_tx(int port, int hold = 8);
+    rsp_tb_stimulus::line($sformatf("n%0d p%0d transmit reset %0d cycles", node, port, hold));
     @(posedge phys[port].vif.tx_clk);
     vif.tx_rst_n[port] <= 1'b0;
     repeat (hold) @(posedge phys[port].vif.tx_clk);

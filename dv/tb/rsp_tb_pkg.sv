@@ -5,6 +5,7 @@ package rsp_tb_pkg;
   `include "rsp_tb_regs.svh"
   `include "rsp_tb_log.svh"
   `include "rsp_frame.svh"
+  `include "rsp_tb_stimulus.svh"
   `include "rsp_pcap.svh"
   `include "rsp_gmii_phy.svh"
   `include "rsp_apb_master.svh"

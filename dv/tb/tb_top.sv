@@ -17,6 +17,7 @@ module tb_top;
   `include "tests/rsp_tests.svh"
 
   task automatic end_test();
+    rsp_tb_stimulus::close();
     for (int k = 0; k < rsp_tb_env::num_nodes; k++) begin
       for (int p = 0; p < NUM_GMII; p++) rsp_tb_env::phy(k, p).close_pcap();
     end
@@ -46,6 +47,8 @@ module tb_top;
     if (!$value$plusargs("rundir=%s", dir)) dir = $sformatf("build/tests/%s@%0d", name, seed);
     rsp_tb_env::run_dir = dir;
     void'($system({"mkdir -p ", dir}));
+    rsp_tb_stimulus::open(dir);
+    rsp_tb_stimulus::line($sformatf("test %s seed %0d", name, seed));
     void'($urandom(seed));
 
     // Models register themselves at time zero
