@@ -28,6 +28,7 @@
 `include "tests/quadbox_smoke.svh"
 `include "tests/commit_sweep_tests.svh"
 `include "tests/quadbox_tests.svh"
+`include "tests/qb_clock_tests.svh"
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
@@ -130,6 +131,9 @@ function automatic bit select_test(string name);
     "quadbox_r4": rsp_tb_env::budget = 500_000;
     "quadbox_sync": rsp_tb_env::budget = 300_000;
     "quadbox_commit": rsp_tb_env::budget = 600_000;
+    "tc_quadbox_check": rsp_tb_env::budget = 900_000;
+    "tc_accuracy_quadbox": rsp_tb_env::budget = 3_000_000;
+    "quadbox_gm": rsp_tb_env::budget = 400_000;
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
     "prp_pair_model": rsp_tb_env::budget = 600_000;
@@ -235,6 +239,9 @@ task automatic run_test(string name);
     "quadbox_r4": test_quadbox_r4();
     "quadbox_sync": test_quadbox_sync();
     "quadbox_commit": test_quadbox_commit();
+    "tc_quadbox_check": test_tc_quadbox_check();
+    "tc_accuracy_quadbox": test_tc_accuracy_quadbox();
+    "quadbox_gm": test_quadbox_gm();
     "reconfig_short": test_reconfig_short();
     "reconfig_run": test_reconfig_run();
     "prp_pair_model": test_prp_pair_model();
