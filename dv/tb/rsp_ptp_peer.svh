@@ -6,8 +6,15 @@
 //   peer.with_tag, peer.path        send with an HSR tag of this path, as a ring node does
 //   peer.silent                   leave requests unanswered while set
 //   peer.request_every            send a Pdelay_Req of its own this often, 0 for never
+//   peer.second_addr              address of a second responder on the same link
+//   peer.second_every             every this many requests (by sequenceId) the second responder
+//                                 answers too, after the peer, 0 for never
+//   peer.stray_follow_up_every    every this many requests a two-step answer's Follow_Up names
+//                                 the second responder as its source, 0 for never
 //   peer.start()                  answer every Pdelay_Req the switch sends on the port
-//   peer.requests_seen, peer.answered, peer.ignored, peer.requests_sent
+//   peer.requests_seen, peer.answered, peer.ignored, peer.requests_sent, peer.doubled,
+//   peer.stray_follow_ups, peer.spoiled_seq[seq_id]  requests answered twice or with a stray
+//                                 Follow_Up, which the switch must not take a sample from
 // The peer's clock is simulation time, and its PTP time the same plus an offset chosen per
 // exchange, which puts half the request receipts in the last microseconds of a second. A response
 // starts on an edge of the receive clock the peer gives the switch, so the peer knows when the
@@ -26,11 +33,17 @@ class rsp_ptp_peer;
   realtime request_every;
   realtime turnaround_low = 1us;
   realtime turnaround_high = 4us;
+  bit [47:0] second_addr = 48'h0015_4E00_0DDD;
+  int second_every;
+  int stray_follow_up_every;
 
   int requests_seen;
   int answered;
   int ignored;
   int requests_sent;
+  int doubled;
+  int stray_follow_ups;
+  bit spoiled_seq[int];
   rsp_model_frame own_requests[$];  // as sent, for the checks of the switch's responses
   int errors;
 
@@ -58,14 +71,15 @@ class rsp_ptp_peer;
     join_none
   endtask
 
-  // A message of this peer's port, untagged.
+  // A message of this peer's port, or of the second responder's, untagged.
   function rsp_model_frame message(bit [3:0] msg, bit [15:0] seq_id, longint correction,
                                    bit two_step_flag, bit [79:0] stamp, bit [79:0] requesting,
-                                   bit [7:0] domain);
-    bit [79:0] identity = model_port_identity(addr, 16'd1);
+                                   bit [7:0] domain, bit second = 1'b0);
+    bit [47:0] source = second ? second_addr : addr;
+    bit [79:0] identity = model_port_identity(source, 16'd1);
     return model_make_ptp(
         msg,
-        addr,
+        source,
         identity,
         seq_id,
         correction,
@@ -133,6 +147,9 @@ class rsp_ptp_peer;
     bit [79:0] requesting = model_ptp_source(request);
     bit [15:0] seq_id = request.ptp_seq_id();
     bit [7:0] domain = model_ptp_domain(request);
+    bit second = second_every > 0 && int'(seq_id) % second_every == second_every - 1;
+    bit stray = two_step && stray_follow_up_every > 0 &&
+        int'(seq_id) % stray_follow_up_every == stray_follow_up_every - 1;
 
     // Start on the receive clock edge that puts the SFD on the line near the wanted time, once
     // nothing else is queued on the port
@@ -185,12 +202,31 @@ class rsp_ptp_peer;
           1'b0,
           origin,
           requesting,
-          domain
+          domain,
+          stray
       );
     end
     port_phy.send(rsp_model_probe::to_tb(shape(response)));
     if (two_step) port_phy.send(rsp_model_probe::to_tb(shape(follow_up)));
     answered++;
+
+    // The second responder's answer is a microsecond off, so a sample taken from it shows.
+    if (second) begin
+      rsp_model_frame extra = message(
+          rsp_pkg::PTP_PDELAY_RESP,
+          seq_id,
+          request.ptp_correction() + longint'((t3 - t2 + 1us) / 1ns * 65536.0),
+          1'b0,
+          '0,
+          requesting,
+          domain,
+          1'b1
+      );
+      port_phy.send(rsp_model_probe::to_tb(shape(extra)));
+      doubled++;
+    end
+    if (stray) stray_follow_ups++;
+    if (second || stray) spoiled_seq[int'(seq_id)] = 1'b1;
     while (port_phy.queued != 0) #8ns;
     line.put();
     check_sfd(response, sfd_at);

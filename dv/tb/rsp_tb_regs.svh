@@ -54,6 +54,10 @@ localparam bit [15:0] REG_RX_LATENCY = 16'h0020;
 localparam bit [15:0] REG_TX_LATENCY = 16'h0024;
 localparam bit [15:0] REG_LINK_DELAY = 16'h0028;
 localparam bit [15:0] REG_PORT_STATUS_OFFSET = 16'h002C;
+localparam bit [15:0] REG_CLOCK_ID_HI = 16'h0030;
+localparam bit [15:0] REG_CLOCK_ID_LO = 16'h0034;
+localparam bit [15:0] REG_ACTIVE_CLOCK_ID_HI = 16'h0038;
+localparam bit [15:0] REG_ACTIVE_CLOCK_ID_LO = 16'h003C;
 localparam int PORT_STATUS_LINK_DELAY_VALID = 2;
 
 localparam bit [31:0] CTRL_ENABLE = 32'h0001;
@@ -78,6 +82,7 @@ localparam bit [15:0] REG_PD_RESP_RCVD = 16'h000C;
 localparam bit [15:0] REG_PD_RESP_MISSED = 16'h0010;
 localparam bit [15:0] REG_PD_TWO_STEP = 16'h0014;
 localparam bit [15:0] REG_PD_RESP_SENT = 16'h0018;
+localparam bit [15:0] REG_PD_MULTI_RESP = 16'h001C;
 localparam int PD_CTRL_OVERRIDE_LSB = 8;
 // PROXY
 localparam bit [15:0] REG_PROXY_CTRL = 16'h3000;
@@ -196,6 +201,7 @@ localparam bit [15:0] REG_SERVO_PAIRS = 16'h482C;
 localparam bit [15:0] REG_SERVO_FU_LOST = 16'h4830;
 localparam bit [15:0] REG_SERVO_LARGE = 16'h4834;
 localparam bit [15:0] REG_SERVO_STEPS = 16'h4838;
+localparam bit [15:0] REG_SERVO_BAD_ORIGIN = 16'h483C;
 
 localparam bit [31:0] SERVO_ENABLE = 32'h0001;
 localparam bit [31:0] SERVO_STEP = 32'h0002;

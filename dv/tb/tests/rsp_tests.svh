@@ -29,6 +29,7 @@
 `include "tests/commit_sweep_tests.svh"
 `include "tests/quadbox_tests.svh"
 `include "tests/qb_clock_tests.svh"
+`include "tests/ptp_id_tests.svh"
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
@@ -134,6 +135,10 @@ function automatic bit select_test(string name);
     "tc_quadbox_check": rsp_tb_env::budget = 900_000;
     "tc_accuracy_quadbox": rsp_tb_env::budget = 3_000_000;
     "quadbox_gm": rsp_tb_env::budget = 400_000;
+    "ptp_clock_id": rsp_tb_env::budget = 400_000;
+    "pdelay_two_responders": rsp_tb_env::budget = 250_000;
+    "servo_bad_origin": rsp_tb_env::budget = 150_000;
+    "servo_time_set": rsp_tb_env::budget = 150_000;
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
     "prp_pair_model": rsp_tb_env::budget = 600_000;
@@ -242,6 +247,10 @@ task automatic run_test(string name);
     "tc_quadbox_check": test_tc_quadbox_check();
     "tc_accuracy_quadbox": test_tc_accuracy_quadbox();
     "quadbox_gm": test_quadbox_gm();
+    "ptp_clock_id": test_ptp_clock_id();
+    "pdelay_two_responders": test_pdelay_two_responders();
+    "servo_bad_origin": test_servo_bad_origin();
+    "servo_time_set": test_servo_time_set();
     "reconfig_short": test_reconfig_short();
     "reconfig_run": test_reconfig_run();
     "prp_pair_model": test_prp_pair_model();
