@@ -213,8 +213,6 @@ localparam int SERVO_KI_SHIFT_LSB = 16;
 
 // BMC
 localparam bit [15:0] REG_BMC_CTRL = 16'h4900;
-localparam bit [15:0] REG_BMC_CLOCK_ID_HI = 16'h4904;
-localparam bit [15:0] REG_BMC_CLOCK_ID_LO = 16'h4908;
 localparam bit [15:0] REG_BMC_DATASET = 16'h490C;
 localparam bit [15:0] REG_BMC_VARIANCE = 16'h4910;
 localparam bit [15:0] REG_BMC_TICK = 16'h4914;
