@@ -85,6 +85,9 @@ Registers
 pcap checks
   ``dv/tests/check_pcap.py DIR`` dissects every pcap file in DIR that has an expectation file beside it (``NAME.expect``) with tshark and compares the named fields frame by frame. Each line of an expectation file is a frame number, a tshark field name and the expected value, and integers match in any base. A field that occurs more than once in a frame is named with the occurrence in brackets (``hsr_prp_supervision.tlv.type[2]`` is the type of the second TLV), and a bare name means the first. A missing tshark, a field tshark does not know, an unparsed line, a missing frame or a value that differs is a failure. Tests that write expectations run the script at their end and fail with it.
 
+Stimulus log
+  Every model writes what it drives into ``stimulus.log`` in the run folder, one line per event with the simulation time: each frame handed to a PHY model or the host source (length and an FNV-1a hash of its bytes), each APB write, reset, cable, cut and clock setting, the idle cycles the host source drew before each frame it delivered, and the cycles the host sink held ``TREADY`` low up to each frame. Two runs of one test and seed must give the same file.
+
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
 
@@ -347,6 +350,10 @@ The tests with four nodes need ``tb_top`` elaborated with ``NUM_NODES=4``. Both 
      - 1
      - 300 (10,000) one-step Syncs both ways between ports 0 and 1, a third with VLAN, with the receive and transmit clocks of the two ports at +100 and -100 ppm, link delays of 50.5 and 16.25 ns, and bursts of 1,518-byte host frames that Syncs must wait behind. Then 8 (40) two-step Syncs whose Follow_Ups come up to 100 µs (1 ms) later, with the core clock 37.3 ppm fast and ``FREQ_ADJ`` correcting it, so that a coarse rate of the residence counter would show over the hold. Every Sync is checked, and the run fails unless all of them are.
      - Transparent clock accuracy
+   * - ``tc_quadbox_check``, ``tc_accuracy_quadbox``
+     - 1
+     - The switch is a QuadBox with a PHY model on each ring port, the receive and transmit clocks of every ring port at +100 or -100 ppm and a different ``LINK_DELAY`` on each. 200 (2,000) one-step Syncs, a third with VLAN, enter random ring ports behind bursts of 1,518-byte host frames to both pairs. Then 8 (40) two-step Syncs enter the four ring ports in turn, with Follow_Ups up to 100 µs (1 ms) later and the core clock 37.3 ppm fast with ``FREQ_ADJ`` correcting it. Every Sync leaves the other port of its ring and both ports of the other ring, and the correctionField of every copy is held to the model's residence time within ±5 ns. The run fails unless every Sync crossed into the other ring with its correctionField checked.
+     - Transparent clock across a QuadBox
 
 Measurements
 ~~~~~~~~~~~~
@@ -368,6 +375,9 @@ Measurements
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
      - worst 2.477 ns over 10,040 Syncs, 1.995 ns over the 40 two-step Syncs held up to 1 ms
+   * - ``tc_accuracy_quadbox``
+     - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
+     - TC_QUADBOX_RESULT
 
 These figures come from one run of each in the simulator, seed 1, on the RTL of the current tree (``make latency``, ``make tc-accuracy``).
 
@@ -413,6 +423,10 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - 7
      - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
      - Commit of QuadBox membership
+   * - ``quadbox_gm``
+     - 7
+     - The network of one QuadBox with the link from node 2 to node 3 of ring 1 replaced by a grandmaster model (priority1 50), which sends a Sync every 10 µs and an Announce every 20 µs into both ends. The box has priority1 90 and ``BMC_PORTS`` on its four ring ports, every other node is slave-only on its ring ports, every servo follows its best-master unit, and the seven core clocks run between -25 and +20 ppm. Once every servo has acquired, 12 more Syncs go out and the grandmaster stops. The box must send nothing of its own before, claim master no earlier than the timeout and holdoff less two sweeps after the last Announce, and then have all four ring ports MASTER. Its Syncs and Announces must leave ports 0 and 1 with portNumber 1 and ports 2 and 3 with portNumber 2, each HSR-tagged with the port's path, byte for byte and with gapless sequenceIds, and tshark reads the PTP fields and tags. Over 30 intervals after the failure every slave of both rings must name the box as grandmaster, use at least one of its Syncs per interval once the claim can have been qualified, and stay within 1 µs of the box's PTP time (snapshots taken together). No node's time moves back, every node steps once, and no port changes state twice within the holdoff.
+     - QuadBox grandmaster
 
 In one case of ``quadbox_r4`` the rules leave a host without a path. A frame that the host of box 1 sends on ring 2 enters ring 1 only through box 0. Box 0 sends one copy towards node 2 over the broken link, and the other copy round ring 1 to box 1, which removes it as its own. Node 2 therefore cannot get such frames while the link is broken, although it is still connected to box 1. The test does not count these frames at node 2, prints how often each arrived there, and checks them port by port against the model. Whether the specification should send a box's host frames into both rings, or let a box pass its own frames that come back from the other ring, is left to the specification.
 
@@ -519,9 +533,19 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 4
      - Pair 0 of four nodes is a ring, and pair 1 of nodes 0 and 1 a PRP pair with both LANs cabled. Node 0 is master on its ring and LAN ports, node 1 a slave on its LAN ports and nodes 2 and 3 on the ring, all slave-only with their servos following the best-master unit. After 20 measured one-step Syncs ``GEN_CTRL.TWO_STEP`` is set. Every two-step Sync must leave each of node 0's four ports followed by its Follow_Up before the next Sync, byte for byte as the generator description gives them (tagged on the ring, unchanged on the LANs, preciseOriginTimestamp equal to the Sync's originTimestamp, zero correctionField in the Follow_Up). Nodes 1 and 3 convert the Syncs into the ring, and the model checks every port of nodes 1 to 3, with the exact correctionField of every converted copy and the step converter counters of every node. Each slave's offset against node 0 must stay within 20 ns in both modes, with one step and no Follow_Up lost in its servo. tshark reads messageType, twoStep, controlField and the preciseOriginTimestamp.
      - Two-step generation
+   * - ``servo_bad_origin``
+     - 1
+     - A grandmaster model's first Sync reaches both ring ports with originTimestamp nanoseconds of 1,000,000,007, and its second is two-step on port 0 with a Follow_Up whose preciseOriginTimestamp nanoseconds are 0xFFFFFF00. After each, ``SERVO_BAD_ORIGIN`` reads 2 and then 3, ``SERVO_SAMPLES`` and ``SERVO_STEPS`` read 0 and the time is not acquired. The next good Sync steps the time, and over 8 more Syncs the time steps once, never moves back and stays within 1 µs of the grandmaster.
+     - Servo, refused origin
+   * - ``servo_time_set``
+     - 1
+     - The servo follows a grandmaster model on both ring ports. One Sync carries an origin 10 µs early, which starts a long slew, and the next reaches port 0 alone and is held for its partner. 2 µs later, with the slew still running, software writes ``TIME_SET``, and no Sync follows. The PTP time right after the set lies within 200 ns above the value written, ``TIME_STATUS`` shows no slew, and over five snapshots up to 120 µs later the PTP time keeps its distance to the residence counter within ±1 ns, so no slew or held sample from before the set moves it.
+     - Servo, time set
+   * - ``ptp_clock_id``
+     - 1
+     - Ports 0 to 4 get clock identity 00-11-22-33-44-55-66-77 and port 5 keeps zero, and a write of the host port's identity answers with ``PSLVERR``. ``ACTIVE_CLOCK_ID`` of every port reads the committed value. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs: every Pdelay_Req and Pdelay_Resp of the switch carries the port's identity with portNumber port + 1, and port 5 the EUI-64 of its node address. Right after a request leaves port 0, a commit gives ports 0 and 1 identity 88-99-AA-BB-CC-DD-EE-F0. The exchanges in flight are not lost (``PD_RESP_MISSED`` stays at zero on every port), and every peer delay frame after the commit carries the new identity. With the new identity on every port the node becomes grandmaster on all six ports, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
+     - Clock identity
 
-Results
-~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -628,6 +652,10 @@ These tests live in ``dv/tb/tests/pdelay_tests.svh``. Peer delay frames are chec
      - 1
      - Peer delay on all four ring ports while both copies of two-step Syncs and their Follow_Ups arrive on every ring port, and an orphan Follow_Up on each. Every copy is converted on its own port, every port counts its own orphan, answers and measures. It needs the step converter and peer delay in one tree.
      - DR6
+   * - ``pdelay_two_responders``
+     - 1
+     - Peers on ports 0 (one-step), 1 (two-step) and 2 (one-step). On ports 0 and 1 a second responder answers every third or fourth request after the peer, with a turnaround 1 µs off, and on port 1 every fifth two-step answer gets a Follow_Up that names the second responder. Port 2 has its peer alone. Read between the ticks of 16 intervals, every last sample and filtered link delay stays within the bound of its cable. At the end ``PD_MULTI_RESP`` equals the exchanges answered twice, and ``PD_RESP_MISSED`` equals the exchanges answered twice or given a stray Follow_Up, on each port.
+     - Peer delay, second responder
 
 Assumptions
 ~~~~~~~~~~~

@@ -68,6 +68,11 @@ task automatic test_ptp_clock_id();
 
   ring_start(1);
   pd_configure(0, PTP_ID_INTERVAL_US, Shift, 3);
+  begin
+    bit error;
+    rsp_tb_env::apb(0).write(port_reg(NUM_GMII, REG_CLOCK_ID_HI), 32'h1234_5678, error);
+    rsp_tb_env::check(error, "the host port took a clock identity without PSLVERR");
+  end
   ptp_write_clock_id(0, 6'h1F, PTP_ID_A);
   commit_ports(0, 7'h3F);
   for (int port = 0; port < NUM_GMII; port++)
