@@ -135,7 +135,7 @@ endtask
 
 task automatic test_quadbox_gm();
   localparam int Settled = 12;
-  localparam int Following = 30;
+  localparam int Following = 34;
   rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd50);
   rsp_model_pkg::model_gen_t gen[7];
   bit [5:0] ports[7];
