@@ -539,7 +539,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Servo, refused origin
    * - ``servo_time_set``
      - 1
-     - The servo follows a grandmaster model on both ring ports. One Sync carries an origin 10 µs early, which starts a long slew, and the next reaches port 0 alone and is held for its partner. 2 µs later, with the slew still running, software writes ``TIME_SET``, and no Sync follows. The PTP time right after the set lies within 200 ns above the value written, ``TIME_STATUS`` shows no slew, and over five snapshots up to 120 µs later the PTP time keeps its distance to the residence counter within ±1 ns, so no slew or held sample from before the set moves it.
+     - The servo follows a grandmaster model on both ring ports. One Sync carries an origin 10 µs early, which starts a long slew, and the next reaches port 0 alone and is held for its partner. 2 µs later, with the slew still running, software writes ``TIME_SET``, and no Sync follows. The PTP time right after the set lies within 200 ns above the value written, ``TIME_STATUS`` shows no slew, and over five snapshots up to 120 µs later the PTP time keeps its distance to the residence counter within ±1 ns, so no slew or held sample from before the set moves it. Then, with ``SERVO_WINDOW`` 0, a Sync on the old time scale (a slew of seconds) comes in 80 times, and each time the set lands 0 to 79 core cycles after the Sync ended on the wire, so that over the sweep the set meets the sample at every stage of the servo. After every set the PTP time keeps its distance to the residence counter within ±1 ns over 20 µs and no slew is running.
      - Servo, time set
    * - ``ptp_clock_id``
      - 1

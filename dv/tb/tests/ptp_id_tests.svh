@@ -423,4 +423,49 @@ task automatic test_servo_time_set();
   $display("MEASURE servo_time_set PTP time %0d ns after the set value right after it, %0d ns of drift against the residence counter over %0.1f us",
            ptp_ns[0] - set_total, (ptp_ns[5] - res_ns[5]) - (ptp_ns[0] - res_ns[0]),
            ($realtime - set_at) / 1us);
+  servo_set_sweep(gm, ring);
+endtask
+
+// A Sync on the old time scale gives a slew of several seconds. The set lands 0 to 79 core
+// cycles after the end of the Sync on the wire, so that over the sweep it meets the sample at
+// every stage of the servo. Nothing of that sample may reach the time base after the set.
+task automatic servo_set_sweep(rsp_model_pkg::rsp_model_gm gm, rsp_model_pkg::rsp_model_ring ring);
+  localparam longint SetSec = 64'h0_0000_0100;
+  rsp_apb_master apb = rsp_tb_env::apb(0);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, 0);
+  rsp_node sw = rsp_tb_env::node(0);
+  clock_path_t no_hops;
+  int moved = 0;
+  longint worst = 0;
+  apb.write_ok(REG_SERVO_WINDOW, 32'd0);
+  apb.write_ok(REG_SET_SEC_HI, 32'(SetSec >> 32));
+  apb.write_ok(REG_SET_SEC_LO, 32'(SetSec));
+  for (int delay = 0; delay < 80; delay++) begin
+    longint res_ns[2];
+    longint ptp_ns[2];
+    longint drift;
+    realtime sent_at = $realtime;
+    rsp_model_pkg::rsp_model_frame sync = gm.sync(sent_at);
+    int seen = phy.delivered.size();
+    bit [31:0] status;
+    apb.write_ok(REG_SET_NS, 32'(delay * 1000));
+    fork
+      clock_deliver(ring, sync, sent_at, 0, no_hops, gm.hsr_seq++);
+    join_none
+    while (phy.delivered.size() == seen) @(posedge sw.vif.clk);
+    repeat (delay) @(posedge sw.vif.clk);
+    apb.write_ok(REG_TIME_SET, 32'h1);
+    snapshot_both(0, res_ns[0], ptp_ns[0]);
+    #20us;
+    snapshot_both(0, res_ns[1], ptp_ns[1]);
+    apb.read_ok(REG_TIME_STATUS, status);
+    drift = (ptp_ns[1] - res_ns[1]) - (ptp_ns[0] - res_ns[0]);
+    if (drift > 1 || drift < -1 || status[0]) moved++;
+    if (drift > worst || -drift > worst) worst = drift < 0 ? -drift : drift;
+    rsp_tb_env::check(drift <= 1 && drift >= -1 && !status[0], $sformatf(
+                      "set %0d cycles after a Sync ended: the PTP time moved %0d ns against the residence counter in 20 us, TIME_STATUS 0x%0h",
+                      delay, drift, status));
+  end
+  $display("MEASURE servo_time_set sweep of 80 set cycles after a Sync, %0d moved the time, worst %0d ns",
+           moved, worst);
 endtask
