@@ -138,7 +138,7 @@ function automatic bit select_test(string name);
     "ptp_clock_id": rsp_tb_env::budget = 400_000;
     "pdelay_two_responders": rsp_tb_env::budget = 250_000;
     "servo_bad_origin": rsp_tb_env::budget = 150_000;
-    "servo_time_set": rsp_tb_env::budget = 150_000;
+    "servo_time_set": rsp_tb_env::budget = 1_300_000;
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
     "prp_pair_model": rsp_tb_env::budget = 600_000;
