@@ -425,7 +425,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - Commit of QuadBox membership
    * - ``quadbox_gm``
      - 7
-     - The network of one QuadBox with the link from node 2 to node 3 of ring 1 replaced by a grandmaster model (priority1 50), which sends a Sync every 10 µs and an Announce every 20 µs into both ends. The box has priority1 90 and ``BMC_PORTS`` on its four ring ports, every other node is slave-only on its ring ports, every servo follows its best-master unit, and the seven core clocks run between -25 and +20 ppm. Once every servo has acquired, 12 more Syncs go out and the grandmaster stops. The box must send nothing of its own before, claim master no earlier than the timeout and holdoff less two sweeps after the last Announce, and then have all four ring ports MASTER. Its Syncs and Announces must leave ports 0 and 1 with portNumber 1 and ports 2 and 3 with portNumber 2, each HSR-tagged with the port's path, byte for byte and with gapless sequenceIds, and tshark reads the PTP fields and tags. Over 34 intervals after the failure every slave of both rings must name the box as grandmaster, use at least one of its Syncs per interval once the claim can have been qualified, and stay within 1 µs of the box's PTP time (snapshots taken together). No node's time moves back, every node steps once, and no port changes state twice within the holdoff.
+     - The network of one QuadBox with the link from node 2 to node 3 of ring 1 replaced by a grandmaster model (priority1 50), which sends a Sync every 10 µs and an Announce every 20 µs into both ends. The box has priority1 90 and ``BMC_PORTS`` on its four ring ports, every other node is slave-only on its ring ports, every servo follows its best-master unit, and the seven core clocks run between -25 and +20 ppm. The receipt timeout is 30 ticks and the holdoff 15, half those of the other best-master tests, to keep the run of seven switches short. Once every servo has acquired, 6 more Syncs go out and the grandmaster stops. The box must send nothing of its own before, claim master no earlier than the timeout and holdoff less two sweeps after the last Announce, and then have all four ring ports MASTER. Its Syncs and Announces must leave ports 0 and 1 with portNumber 1 and ports 2 and 3 with portNumber 2, each HSR-tagged with the port's path, byte for byte and with gapless sequenceIds, and tshark reads the PTP fields and tags. Over 22 intervals after the failure every slave of both rings must name the box as grandmaster, use at least one of its Syncs per interval once the claim can have been qualified, and stay within 1 µs of the box's PTP time (snapshots taken together). No node's time moves back, every node steps once, and no port changes state twice within the holdoff.
      - QuadBox grandmaster
 
 In one case of ``quadbox_r4`` the rules leave a host without a path. A frame that the host of box 1 sends on ring 2 enters ring 1 only through box 0. Box 0 sends one copy towards node 2 over the broken link, and the other copy round ring 1 to box 1, which removes it as its own. Node 2 therefore cannot get such frames while the link is broken, although it is still connected to box 1. The test does not count these frames at node 2, prints how often each arrived there, and checks them port by port against the model. Whether the specification should send a box's host frames into both rings, or let a box pass its own frames that come back from the other ring, is left to the specification.

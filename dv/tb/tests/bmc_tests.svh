@@ -17,6 +17,7 @@ localparam bit [47:0] BMC_GEN_DST = 48'h011B_1900_0000;
 // takes its key.
 semaphore bmc_apb_key[int];
 bit bmc_watching;
+int bmc_holdoff_ticks = BMC_HOLDOFF_TICKS;  // what the watch holds a port to
 int bmc_state[int][6];
 realtime bmc_changed_at[int][6];
 int bmc_changes[int];
@@ -112,7 +113,7 @@ task automatic bmc_watch(int node);
       int state = int'(word[3*p+:3]);
       if (state == bmc_state[node][p]) continue;
       if (state != STATE_DISABLED && bmc_changed_at[node][p] >= 0 &&
-          $realtime - bmc_changed_at[node][p] < BMC_HOLDOFF_TICKS * BMC_TICK - BMC_POLL - 50ns) begin
+          $realtime - bmc_changed_at[node][p] < bmc_holdoff_ticks * BMC_TICK - BMC_POLL - 50ns) begin
         bmc_fast_changes++;
         rsp_tb_log::error($sformatf(
                           "n%0d p%0d: %s to %s %0.0f ns after its last change, holdoff %0d us",
@@ -121,7 +122,7 @@ task automatic bmc_watch(int node);
                           PORT_STATE_NAMES[bmc_state[node][p]],
                           PORT_STATE_NAMES[state],
                           ($realtime - bmc_changed_at[node][p]) / 1ns,
-                          BMC_HOLDOFF_TICKS
+                          bmc_holdoff_ticks
                           ));
       end
       if (state == STATE_MASTER && !bmc_master_at.exists(node)) bmc_master_at[node] = $realtime;

@@ -112,6 +112,8 @@ endtask
 // into both rings, each pair in the ring format. Every slave must name the box, use its Syncs and
 // stay within 1 us of the box's time, and no node's time may move back.
 localparam int QB_GM_BOX = 0;
+localparam int QB_GM_TIMEOUT_TICKS = 30;  // half the best-master tests' timeout and holdoff
+localparam int QB_GM_HOLDOFF_TICKS = 15;
 localparam int QB_GM_ENDS[2][2] = '{'{2, 1}, '{3, 0}};  // the model's two switch ports
 
 function automatic real qb_gm_core_ppm(int node);
@@ -134,8 +136,8 @@ task automatic qb_gm_send(rsp_model_pkg::rsp_model_gm gm, rsp_model_pkg::rsp_mod
 endtask
 
 task automatic test_quadbox_gm();
-  localparam int Settled = 12;
-  localparam int Following = 34;
+  localparam int Settled = 6;
+  localparam int Following = 22;
   rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd50);
   rsp_model_pkg::model_gen_t gen[7];
   bit [5:0] ports[7];
@@ -162,8 +164,8 @@ task automatic test_quadbox_gm();
   string lines[NUM_RING][$];
   int box_before = 0;
   int nodes;
-  realtime claim_limit = (BMC_TIMEOUT_TICKS + BMC_HOLDOFF_TICKS - 2 * BMC_SWEEP_TICKS) * BMC_TICK;
-  int claim_intervals = (BMC_TIMEOUT_TICKS + 3 * BMC_HOLDOFF_TICKS) / 10;
+  realtime claim_limit = (QB_GM_TIMEOUT_TICKS + QB_GM_HOLDOFF_TICKS - 2 * BMC_SWEEP_TICKS) * BMC_TICK;
+  int claim_intervals = (QB_GM_TIMEOUT_TICKS + 3 * QB_GM_HOLDOFF_TICKS + 9) / 10;
 
   qb_topology = QB_ONE_BOX;
   if (!qb_ready()) return;
@@ -195,12 +197,15 @@ task automatic test_quadbox_gm();
     end
     gen[node] = bmc_gen_settings(node, box ? 8'd90 : 8'd128);
     bmc_configure(node, ports[node], gen[node]);
+    bmc_write(node, REG_BMC_TIMEOUT, QB_GM_TIMEOUT_TICKS);
+    bmc_write(node, REG_BMC_HOLDOFF, QB_GM_HOLDOFF_TICKS);
     if (!box)
       bmc_write(node, REG_BMC_CTRL,
                 BMC_ENABLE | BMC_SLAVE_ONLY | (32'(ports[node]) << BMC_PORTS_LSB));
     gm_servo(node, CLOCK_WINDOW);
     last_ptp[node] = -1;
   end
+  bmc_holdoff_ticks = QB_GM_HOLDOFF_TICKS;
   bmc_watch_start(nodes);
   start = (real'(longint'($realtime / 1us)) + 2.0) * 1us;
 
