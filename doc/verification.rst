@@ -88,6 +88,9 @@ pcap checks
 Stimulus log
   Every model writes what it drives into ``stimulus.log`` in the run folder, one line per event with the simulation time: each frame handed to a PHY model or the host source (length and an FNV-1a hash of its bytes), each APB write, reset, cable, cut and clock setting, the idle cycles the host source drew before each frame it delivered, and the cycles the host sink held ``TREADY`` low up to each frame. Two runs of one test and seed must give the same file.
 
+Stimulus determinism
+  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The section Stimulus determinism runs below gives the runs that hold the testbench to this.
+
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
 
