@@ -54,7 +54,7 @@ All models are classes in ``rsp_tb_pkg`` and are reached through ``rsp_tb_env`` 
      - ``packets[$]``, ``ready_pct``, ``wait_packets(count, ns, ok)``, ``protocol_errors``, ``clear()``
    * - ``new(node, port, addr)``
      - ``rsp_ptp_peer``
-     - ``cable``, ``two_step``, ``with_tag``, ``path``, ``silent``, ``request_every``, ``start()``, ``requests_seen``, ``answered``, ``ignored``, ``requests_sent``
+     - ``cable``, ``two_step``, ``with_tag``, ``path``, ``silent``, ``request_every``, ``second_every``, ``stray_follow_up_every``, ``start()``, ``requests_seen``, ``answered``, ``ignored``, ``requests_sent``, ``doubled``, ``spoiled_seq``
    * - (static)
      - ``rsp_tb_log``
      - ``error(msg)`` counts a failure, ``errors``, ``test_name``
@@ -77,7 +77,7 @@ Host port
   The source splits a frame into beats with byte 0 in ``TDATA[7:0]``. It starts no frame in core reset and abandons a frame that a core reset hits, as a host in the same reset would. ``gap_pct`` inserts idle cycles at random. The sink draws ``TREADY`` every cycle with the chance ``ready_pct`` and fails a test when a beat it has not taken changes or is withdrawn. It keeps the status beat of each frame apart from the frame bytes.
 
 PTP peer
-  ``rsp_ptp_peer`` plays the PTP port of another clock behind the PHY model of a port that is not cabled to a switch. It answers every Pdelay_Req the switch sends, one-step or two-step, after a random turnaround of 1 to 4 µs, and can send Pdelay_Req of its own. It treats ``cable`` as the delay of both directions: its receive time is the switch's transmit SFD edge plus the cable, and it starts its response on a receive clock edge, so it knows the edge at which the switch will sample the SFD and writes the exact turnaround. Its link delay between the timestamp points of the two clocks is therefore the cable delay itself. A two-step peer writes whole nanoseconds of a PTP time that puts half the request receipts in the last microseconds of a second, and carries the remainders in its correctionFields. It checks that the switch sampled each response's SFD where it placed it.
+  ``rsp_ptp_peer`` plays the PTP port of another clock behind the PHY model of a port that is not cabled to a switch. It answers every Pdelay_Req the switch sends, one-step or two-step, after a random turnaround of 1 to 4 µs, and can send Pdelay_Req of its own. It treats ``cable`` as the delay of both directions: its receive time is the switch's transmit SFD edge plus the cable, and it starts its response on a receive clock edge, so it knows the edge at which the switch will sample the SFD and writes the exact turnaround. Its link delay between the timestamp points of the two clocks is therefore the cable delay itself. A two-step peer writes whole nanoseconds of a PTP time that puts half the request receipts in the last microseconds of a second, and carries the remainders in its correctionFields. It checks that the switch sampled each response's SFD where it placed it. With ``second_every`` set, a second responder on the same link answers every so many requests after the peer, with a turnaround 1 µs off, and with ``stray_follow_up_every`` set a two-step answer's Follow_Up names that responder as its source. The peer keeps the sequenceIds of these exchanges in ``spoiled_seq``.
 
 Registers
   ``rsp_tb_pkg`` holds the register addresses and fields of the register table as constants (``REG_*``, ``CTRL_*``, ``CNT_*``), with ``port_reg(port, offset)`` and ``counter_reg(port, counter)``. They are typed in from the table, not taken from the design.
