@@ -377,12 +377,12 @@ Measurements
      - worst 13,120 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
-     - worst 2.477 ns over 10,040 Syncs, 1.995 ns over the 40 two-step Syncs held up to 1 ms
+     - worst 2.485 ns over 10,040 Syncs, 1.940 ns over the 40 two-step Syncs held up to 1 ms
    * - ``tc_accuracy_quadbox``
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
      - TC_QUADBOX_RESULT
 
-These figures come from one run of each in the simulator, seed 1, on the RTL of the current tree (``make latency``, ``make tc-accuracy``).
+These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs are from the tree with the clock identity registers and the servo's flush at a set. The latency runs are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 293 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -558,16 +558,19 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Result
    * - ``oc_accuracy``, seed 1
      - std with both directions at most 0.8 x std with one
-     - 17.92 ns with both directions, 23.92 ns with one, ratio 0.749 (1,000 Syncs each)
+     - 17.89 ns with both directions, 23.91 ns with one, ratio 0.748 (1,000 Syncs each)
    * - ``oc_failover``, seed 1
      - offset below 1 µs, time never back
      - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 143.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
+   * - ``quadbox_gm``, seed 1
+     - slaves of both rings within 1 µs of the box, time never back, one step per node
+     - box master 50.9 µs after the last Announce, worst offset to the box 4.91 ns (ring 1) and 4.70 ns (ring 2), worst offset to the grandmaster before it stopped 3.20 ns, 32 generator frames on each ring port of the box checked byte for byte, time rising at every snapshot of every node
 
    * - ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp``, seed 1
      - offset below 1 µs, time never back, one step per node
      - worst 6.63, 5.92 and 4.56 ns at nodes 0, 2 and 3 (4.56 ns behind the interlink), 20 RedBox Syncs used by each slave, RedBox master 96.7 µs after the last Announce. Both fail because the RedBox steps twice (see below).
 
-The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``), and the last from ``make test``. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``) on the tree with the clock identity registers and the servo's flush at a set, the QuadBox figures from one run of ``quadbox_gm`` on the same tree (665 s of wall time on a loaded machine), and the RedBox figures from ``make test`` on an earlier tree. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
