@@ -380,9 +380,9 @@ Measurements
      - worst 2.485 ns over 10,040 Syncs, 1.940 ns over the 40 two-step Syncs held up to 1 ms
    * - ``tc_accuracy_quadbox``
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
-     - TC_QUADBOX_RESULT
+     - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.469 ns over the 2,040 copies into the same ring
 
-These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs are from the tree with the clock identity registers and the servo's flush at a set. The latency runs are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 293 s.
+These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs are from the tree with the clock identity registers and the servo's flush at a set. The latency runs are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 293 s and ``tc_accuracy_quadbox`` 228 s.
 
 Assumptions
 ~~~~~~~~~~~
