@@ -89,10 +89,37 @@ Stimulus log
   Every model writes what it drives into ``stimulus.log`` in the run folder, one line per event with the simulation time: each frame handed to a PHY model or the host source (length and an FNV-1a hash of its bytes), each APB write, reset, cable, cut and clock setting, the idle cycles the host source drew before each frame it delivered, and the cycles the host sink held ``TREADY`` low up to each frame. Two runs of one test and seed must give the same file.
 
 Stimulus determinism
-  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The section Stimulus determinism runs below gives the runs that hold the testbench to this.
+  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The runs below hold the testbench to this.
 
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
+
+Stimulus determinism runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We compared the stimulus logs of runs that must draw alike. Where two folders are named, they held checkouts of one commit at paths of different length, each built from an empty simulator cache, and their two runs overlapped in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Folders
+     - Compared
+     - Result
+   * - ``quadbox_commit``, seed 1 (seven switches)
+     - a worktree and a clone, paths of 13 and 79 characters
+     - the first 566 lines (177.5 µs of simulated time), where the runner's limit of 1,800 s ended both runs on a machine loaded with about 90 runnable processes
+     - identical. The first commit of the box finished at 133.5 µs in both
+   * - ``host_backpressure``, seed 1 (one switch)
+     - one folder, once with the cache of an earlier build and once with an empty one
+     - all 202 lines
+     - identical
+   * - ``ring_host_traffic``, seed 1 (four switches)
+     - two clones, paths of 12 and 80 characters
+     - RING_HOST_TRAFFIC_COMPARED
+     - RING_HOST_TRAFFIC_RESULT
+
+The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced, and we found no part of the testbench that draws from anything but the seed. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
 
 Top-level tests
 ---------------
