@@ -573,7 +573,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Servo, time set
    * - ``ptp_clock_id``
      - 1
-     - Ports 0 to 4 get clock identity 00-11-22-33-44-55-66-77 and port 5 keeps zero, and a write of the host port's identity answers with ``PSLVERR``. ``ACTIVE_CLOCK_ID`` of every port reads the committed value. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs: every Pdelay_Req and Pdelay_Resp of the switch carries the port's identity with portNumber port + 1, and port 5 the EUI-64 of its node address. Right after a request leaves port 0, a commit gives ports 0 and 1 identity 88-99-AA-BB-CC-DD-EE-F0. The exchanges in flight are not lost (``PD_RESP_MISSED`` stays at zero on every port), and every peer delay frame after the commit carries the new identity. With the new identity on every port the node becomes grandmaster on all six ports, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
+     - Ports 0 to 4 get clock identity 00-11-22-33-44-55-66-77 and port 5 keeps zero, and a write of the host port's identity answers with ``PSLVERR``. ``ACTIVE_CLOCK_ID`` of every port reads the committed value. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs: every Pdelay_Req and Pdelay_Resp of the switch carries the port's identity with portNumber port + 1, and port 5 the EUI-64 of its node address. The peer delay frames of ports 2 to 5, whose identity stays, are also checked byte for byte as in the peer delay tests. Right after a request leaves port 0, a commit gives ports 0 and 1 identity 88-99-AA-BB-CC-DD-EE-F0. The exchanges in flight are not lost (``PD_RESP_MISSED`` stays at zero on every port), and every peer delay frame after the commit carries the new identity. With the new identity on every port the node becomes grandmaster on all six ports, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
      - Clock identity
 
 

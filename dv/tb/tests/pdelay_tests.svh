@@ -221,16 +221,21 @@ endtask
 
 // FRAMES ON THE WIRE
 
+// Port identity of a switch port: its clock identity register, or the EUI-64 of its node address
+// while the register is zero.
+function automatic bit [79:0] pd_identity(bit [47:0] addr, int port, bit [63:0] clock_id);
+  if (clock_id != 0) return {clock_id, 16'(port + 1)};
+  return rsp_model_pkg::model_port_identity(addr, 16'(port + 1));
+endfunction
+
 // The request or response this switch must send, before its HSR tag and correctionField.
 function automatic rsp_model_pkg::rsp_model_frame pd_expected(
     bit [3:0] msg, bit [47:0] addr, int port, bit [15:0] seq_id, bit [79:0] requesting = '0,
-    bit [7:0] domain = 8'd0);
+    bit [7:0] domain = 8'd0, bit [63:0] clock_id = '0);
   return rsp_model_pkg::model_make_ptp(
       msg,
       addr,
-      rsp_model_pkg::model_port_identity(
-          addr, 16'(port + 1)
-      ),
+      pd_identity(addr, port, clock_id),
       seq_id,
       64'd0,
       1'b0,
@@ -254,13 +259,14 @@ endfunction
 function automatic void pd_check_frames(int node, int port, bit with_tag, output int requests,
                                         output int responses, output int answered_own,
                                         ref bit used_seq[int], input realtime answer_from = 0,
-                                        input realtime answer_until = 1s);
+                                        input realtime answer_until = 1s,
+                                        input bit [63:0] clock_id = '0);
   rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
   bit [47:0] addr = ring_node_addr(node);
   string pcap = $sformatf("n%0d_p%0d_out", node, port);
   rsp_model_pkg::rsp_model_frame incoming[$];
   bit answered[int];
-  bit [79:0] own_identity = rsp_model_pkg::model_port_identity(addr, 16'(port + 1));
+  bit [79:0] own_identity = pd_identity(addr, port, clock_id);
   bit answered_seq[int];
   requests  = 0;
   responses = 0;
@@ -305,7 +311,7 @@ function automatic void pd_check_frames(int node, int port, bit with_tag, output
 
     case (frame.ptp_msg())
       PTP_PDELAY_REQ: begin
-        expected = pd_expected(PTP_PDELAY_REQ, addr, port, 16'(requests));
+        expected = pd_expected(PTP_PDELAY_REQ, addr, port, 16'(requests), '0, 8'd0, clock_id);
         requests++;
       end
       PTP_PDELAY_RESP: begin
@@ -334,7 +340,8 @@ function automatic void pd_check_frames(int node, int port, bit with_tag, output
                 incoming[match]
             ),
             rsp_model_pkg::model_ptp_domain(
-                incoming[match])
+                incoming[match]),
+            clock_id
         );
         begin
           realtime turnaround = frame.sfd_time - incoming[match].sfd_time;

@@ -139,6 +139,21 @@ task automatic test_ptp_clock_id();
                       pd_peers[port].answered, pd_peers[port].requests_seen));
   end
 
+  // Byte for byte on the ports whose identity stayed, which the commit touched only on ports 0 and 1
+  begin
+    bit used_seq[int];
+    for (int port = 2; port < NUM_GMII; port++) begin
+      int requests;
+      int responses;
+      int answered_own;
+      pd_check_frames(0, port, port < NUM_RING, requests, responses, answered_own, used_seq, 0, 1s,
+                      port < 5 ? PTP_ID_A : 64'h0);
+      rsp_tb_env::check(answered_own == requests && requests > 0, $sformatf(
+                        "n0 p%0d: %0d of %0d requests answered to identity %s", port, answered_own,
+                        requests, port < 5 ? "A" : "of the node address"));
+    end
+  end
+
   // THE NODE AS GRANDMASTER WITH IDENTITY B
   ptp_write_clock_id(0, 6'h3C, PTP_ID_B);
   commit_ports(0, 7'h3F);
