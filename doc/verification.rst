@@ -116,8 +116,8 @@ We compared the stimulus logs of runs that must draw alike. Where two folders ar
      - identical
    * - ``ring_host_traffic``, seed 1 (four switches)
      - two clones, paths of 12 and 80 characters
-     - RING_HOST_TRAFFIC_COMPARED
-     - RING_HOST_TRAFFIC_RESULT
+     - all 463 lines (96 host frames, 88 APB writes and the draws of every host source and sink), and the 48 pcap files of the run
+     - identical, and both runs pass
 
 The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced, and we found no part of the testbench that draws from anything but the seed. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
 
