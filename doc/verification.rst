@@ -593,13 +593,13 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - slaves of both rings within 1 µs of the box, time never back, one step per node
      - box master 50.9 µs after the last Announce, worst offset to the box 4.91 ns (ring 1) and 4.70 ns (ring 2), worst offset to the grandmaster before it stopped 3.20 ns, 32 generator frames on each ring port of the box checked byte for byte, time rising at every snapshot of every node
 
-   * - ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp``, seed 1
+   * - ``bmc_redbox_gm``, seed 1
      - offset below 1 µs, time never back, one step per node
-     - worst 6.63, 5.92 and 4.56 ns at nodes 0, 2 and 3 (4.56 ns behind the interlink), 20 RedBox Syncs used by each slave, RedBox master 96.7 µs after the last Announce. Both fail because the RedBox steps twice (see below).
+     - worst 4.67, 1.94 and 3.72 ns at nodes 0, 2 and 3 (3.72 ns behind the interlink), 20 RedBox Syncs used by each slave, one step per node. An earlier run failed because the RedBox stepped twice (see below).
 
 We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and ``ptp_clock_id``, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
 
-The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 1,169 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, the QuadBox figures from one run of ``quadbox_gm`` on the same tree (665 s of wall time on a loaded machine), and the RedBox figures from ``make test`` on an earlier tree. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 1,169 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the same tree (665 s and 610 s of wall time on a loaded machine). ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
