@@ -409,7 +409,7 @@ Measurements
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
      - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.469 ns over the 2,040 copies into the same ring
 
-These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs are from the tree with the clock identity registers and the servo's flush at a set. The latency runs are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 293 s and ``tc_accuracy_quadbox`` 228 s.
+These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs are from the tree with the clock identity registers and the servo's flush at a set. The latency runs are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 343 s and ``tc_accuracy_quadbox`` 163 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -599,7 +599,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
 
 We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and ``ptp_clock_id``, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
 
-The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 1,169 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the same tree (665 s and 610 s of wall time on a loaded machine). ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 754 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the same tree (665 s and 610 s of wall time on a loaded machine). ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
