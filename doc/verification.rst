@@ -54,7 +54,7 @@ All models are classes in ``rsp_tb_pkg`` and are reached through ``rsp_tb_env`` 
      - ``packets[$]``, ``ready_pct``, ``wait_packets(count, ns, ok)``, ``protocol_errors``, ``clear()``
    * - ``new(node, port, addr)``
      - ``rsp_ptp_peer``
-     - ``cable``, ``two_step``, ``with_tag``, ``path``, ``silent``, ``request_every``, ``start()``, ``requests_seen``, ``answered``, ``ignored``, ``requests_sent``
+     - ``cable``, ``two_step``, ``with_tag``, ``path``, ``silent``, ``request_every``, ``second_every``, ``stray_follow_up_every``, ``start()``, ``requests_seen``, ``answered``, ``ignored``, ``requests_sent``, ``doubled``, ``spoiled_seq``
    * - (static)
      - ``rsp_tb_log``
      - ``error(msg)`` counts a failure, ``errors``, ``test_name``
@@ -77,7 +77,7 @@ Host port
   The source splits a frame into beats with byte 0 in ``TDATA[7:0]``. It starts no frame in core reset and abandons a frame that a core reset hits, as a host in the same reset would. ``gap_pct`` inserts idle cycles at random. The sink draws ``TREADY`` every cycle with the chance ``ready_pct`` and fails a test when a beat it has not taken changes or is withdrawn. It keeps the status beat of each frame apart from the frame bytes.
 
 PTP peer
-  ``rsp_ptp_peer`` plays the PTP port of another clock behind the PHY model of a port that is not cabled to a switch. It answers every Pdelay_Req the switch sends, one-step or two-step, after a random turnaround of 1 to 4 µs, and can send Pdelay_Req of its own. It treats ``cable`` as the delay of both directions: its receive time is the switch's transmit SFD edge plus the cable, and it starts its response on a receive clock edge, so it knows the edge at which the switch will sample the SFD and writes the exact turnaround. Its link delay between the timestamp points of the two clocks is therefore the cable delay itself. A two-step peer writes whole nanoseconds of a PTP time that puts half the request receipts in the last microseconds of a second, and carries the remainders in its correctionFields. It checks that the switch sampled each response's SFD where it placed it.
+  ``rsp_ptp_peer`` plays the PTP port of another clock behind the PHY model of a port that is not cabled to a switch. It answers every Pdelay_Req the switch sends, one-step or two-step, after a random turnaround of 1 to 4 µs, and can send Pdelay_Req of its own. It treats ``cable`` as the delay of both directions: its receive time is the switch's transmit SFD edge plus the cable, and it starts its response on a receive clock edge, so it knows the edge at which the switch will sample the SFD and writes the exact turnaround. Its link delay between the timestamp points of the two clocks is therefore the cable delay itself. A two-step peer writes whole nanoseconds of a PTP time that puts half the request receipts in the last microseconds of a second, and carries the remainders in its correctionFields. It checks that the switch sampled each response's SFD where it placed it. With ``second_every`` set, a second responder on the same link answers every so many requests after the peer, with a turnaround 1 µs off, and with ``stray_follow_up_every`` set a two-step answer's Follow_Up names that responder as its source. The peer keeps the sequenceIds of these exchanges in ``spoiled_seq``.
 
 Registers
   ``rsp_tb_pkg`` holds the register addresses and fields of the register table as constants (``REG_*``, ``CTRL_*``, ``CNT_*``), with ``port_reg(port, offset)`` and ``counter_reg(port, counter)``. They are typed in from the table, not taken from the design.
@@ -85,8 +85,41 @@ Registers
 pcap checks
   ``dv/tests/check_pcap.py DIR`` dissects every pcap file in DIR that has an expectation file beside it (``NAME.expect``) with tshark and compares the named fields frame by frame. Each line of an expectation file is a frame number, a tshark field name and the expected value, and integers match in any base. A field that occurs more than once in a frame is named with the occurrence in brackets (``hsr_prp_supervision.tlv.type[2]`` is the type of the second TLV), and a bare name means the first. A missing tshark, a field tshark does not know, an unparsed line, a missing frame or a value that differs is a failure. Tests that write expectations run the script at their end and fail with it.
 
+Stimulus log
+  Every model writes what it drives into ``stimulus.log`` in the run folder, one line per event with the simulation time: each frame handed to a PHY model or the host source (length and an FNV-1a hash of its bytes), each APB write, reset, cable, cut and clock setting, the idle cycles the host source drew before each frame it delivered, and the cycles the host sink held ``TREADY`` low up to each frame. Two runs of one test and seed must give the same file.
+
+Stimulus determinism
+  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The runs below hold the testbench to this.
+
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
+
+Stimulus determinism runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We compared the stimulus logs of runs that must draw alike. Where two folders are named, they held checkouts of one commit at paths of different length, each built from an empty simulator cache, and their two runs overlapped in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Folders
+     - Compared
+     - Result
+   * - ``quadbox_commit``, seed 1 (seven switches)
+     - a worktree and a clone, paths of 13 and 79 characters
+     - the first 566 lines (177.5 µs of simulated time), where the runner's limit of 1,800 s ended both runs on a machine loaded with about 90 runnable processes
+     - identical. The first commit of the box finished at 133.5 µs in both
+   * - ``host_backpressure``, seed 1 (one switch)
+     - one folder, once with the cache of an earlier build and once with an empty one
+     - all 202 lines
+     - identical
+   * - ``ring_host_traffic``, seed 1 (four switches)
+     - two clones, paths of 12 and 80 characters
+     - all 463 lines (96 host frames, 88 APB writes and the draws of every host source and sink), and the 48 pcap files of the run
+     - identical, and both runs pass
+
+The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced, and we found no part of the testbench that draws from anything but the seed. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
 
 Top-level tests
 ---------------
@@ -347,6 +380,10 @@ The tests with four nodes need ``tb_top`` elaborated with ``NUM_NODES=4``. Both 
      - 1
      - 300 (10,000) one-step Syncs both ways between ports 0 and 1, a third with VLAN, with the receive and transmit clocks of the two ports at +100 and -100 ppm, link delays of 50.5 and 16.25 ns, and bursts of 1,518-byte host frames that Syncs must wait behind. Then 8 (40) two-step Syncs whose Follow_Ups come up to 100 µs (1 ms) later, with the core clock 37.3 ppm fast and ``FREQ_ADJ`` correcting it, so that a coarse rate of the residence counter would show over the hold. Every Sync is checked, and the run fails unless all of them are.
      - Transparent clock accuracy
+   * - ``tc_quadbox_check``, ``tc_accuracy_quadbox``
+     - 1
+     - The switch is a QuadBox with a PHY model on each ring port, the receive and transmit clocks of every ring port at +100 or -100 ppm and a different ``LINK_DELAY`` on each. 200 (2,000) one-step Syncs, a third with VLAN, enter random ring ports behind bursts of 1,518-byte host frames to both pairs. Then 8 (40) two-step Syncs enter the four ring ports in turn, with Follow_Ups up to 100 µs (1 ms) later and the core clock 37.3 ppm fast with ``FREQ_ADJ`` correcting it. Every Sync leaves the other port of its ring and both ports of the other ring, and the correctionField of every copy is held to the model's residence time within ±5 ns. The run fails unless every Sync crossed into the other ring with its correctionField checked.
+     - Transparent clock across a QuadBox
 
 Measurements
 ~~~~~~~~~~~~
@@ -367,9 +404,12 @@ Measurements
      - worst 13,120 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
-     - worst 2.477 ns over 10,040 Syncs, 1.995 ns over the 40 two-step Syncs held up to 1 ms
+     - worst 2.485 ns over 10,040 Syncs, 1.940 ns over the 40 two-step Syncs held up to 1 ms
+   * - ``tc_accuracy_quadbox``
+     - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
+     - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.469 ns over the 2,040 copies into the same ring
 
-These figures come from one run of each in the simulator, seed 1, on the RTL of the current tree (``make latency``, ``make tc-accuracy``).
+These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs are from the tree with the clock identity registers and the servo's flush at a set. The latency runs are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 343 s and ``tc_accuracy_quadbox`` 163 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -413,6 +453,10 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - 7
      - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
      - Commit of QuadBox membership
+   * - ``quadbox_gm``
+     - 7
+     - The network of one QuadBox with the link from node 2 to node 3 of ring 1 replaced by a grandmaster model (priority1 50), which sends a Sync every 10 µs and an Announce every 20 µs into both ends. The box has priority1 90 and ``BMC_PORTS`` on its four ring ports, every other node is slave-only on its ring ports, every servo follows its best-master unit, and the seven core clocks run between -25 and +20 ppm. The receipt timeout is 30 ticks and the holdoff 15, half those of the other best-master tests, to keep the run of seven switches short. Once every servo has acquired, 6 more Syncs go out and the grandmaster stops. The box must send nothing of its own before, claim master no earlier than the timeout and holdoff less two sweeps after the last Announce, and then have all four ring ports MASTER. Its Syncs and Announces must leave ports 0 and 1 with portNumber 1 and ports 2 and 3 with portNumber 2, each HSR-tagged with the port's path, byte for byte and with gapless sequenceIds, and tshark reads the PTP fields and tags. Over 22 intervals after the failure every slave of both rings must name the box as grandmaster, use at least one of its Syncs per interval once the claim can have been qualified, and stay within 1 µs of the box's PTP time (snapshots taken together). No node's time moves back, every node steps once, and no port changes state twice within the holdoff.
+     - QuadBox grandmaster
 
 In one case of ``quadbox_r4`` the rules leave a host without a path. A frame that the host of box 1 sends on ring 2 enters ring 1 only through box 0. Box 0 sends one copy towards node 2 over the broken link, and the other copy round ring 1 to box 1, which removes it as its own. Node 2 therefore cannot get such frames while the link is broken, although it is still connected to box 1. The test does not count these frames at node 2, prints how often each arrived there, and checks them port by port against the model. Whether the specification should send a box's host frames into both rings, or let a box pass its own frames that come back from the other ring, is left to the specification.
 
@@ -519,9 +563,19 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 4
      - Pair 0 of four nodes is a ring, and pair 1 of nodes 0 and 1 a PRP pair with both LANs cabled. Node 0 is master on its ring and LAN ports, node 1 a slave on its LAN ports and nodes 2 and 3 on the ring, all slave-only with their servos following the best-master unit. After 20 measured one-step Syncs ``GEN_CTRL.TWO_STEP`` is set. Every two-step Sync must leave each of node 0's four ports followed by its Follow_Up before the next Sync, byte for byte as the generator description gives them (tagged on the ring, unchanged on the LANs, preciseOriginTimestamp equal to the Sync's originTimestamp, zero correctionField in the Follow_Up). Nodes 1 and 3 convert the Syncs into the ring, and the model checks every port of nodes 1 to 3, with the exact correctionField of every converted copy and the step converter counters of every node. Each slave's offset against node 0 must stay within 20 ns in both modes, with one step and no Follow_Up lost in its servo. tshark reads messageType, twoStep, controlField and the preciseOriginTimestamp.
      - Two-step generation
+   * - ``servo_bad_origin``
+     - 1
+     - A grandmaster model's first Sync reaches both ring ports with originTimestamp nanoseconds of 1,000,000,007, and its second is two-step on port 0 with a Follow_Up whose preciseOriginTimestamp nanoseconds are 0xFFFFFF00. After each, ``SERVO_BAD_ORIGIN`` reads 2 and then 3, ``SERVO_SAMPLES`` and ``SERVO_STEPS`` read 0 and the time is not acquired. The next good Sync steps the time, and over 8 more Syncs the time steps once, never moves back and stays within 1 µs of the grandmaster.
+     - Servo, refused origin
+   * - ``servo_time_set``
+     - 1
+     - The servo follows a grandmaster model on both ring ports. One Sync carries an origin 10 µs early, which starts a long slew, and the next reaches port 0 alone and is held for its partner. 2 µs later, with the slew still running, software writes ``TIME_SET``, and no Sync follows. The PTP time right after the set lies within 200 ns above the value written, ``TIME_STATUS`` shows no slew, and over five snapshots up to 120 µs later the PTP time keeps its distance to the residence counter within ±1 ns, so no slew or held sample from before the set moves it. Then, with ``SERVO_WINDOW`` 0, a Sync on the old time scale (a slew of seconds) comes in 80 times, and each time the set lands 0 to 79 core cycles after the Sync ended on the wire, so that over the sweep the set meets the sample at every stage of the servo. After every set the PTP time keeps its distance to the residence counter within ±1 ns over 20 µs and no slew is running.
+     - Servo, time set
+   * - ``ptp_clock_id``
+     - 1
+     - Ports 0 to 4 get clock identity 00-11-22-33-44-55-66-77 and port 5 keeps zero, and a write of the host port's identity answers with ``PSLVERR``. ``ACTIVE_CLOCK_ID`` of every port reads the committed value. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs: every Pdelay_Req and Pdelay_Resp of the switch carries the port's identity with portNumber port + 1, and port 5 the EUI-64 of its node address. The peer delay frames of ports 2 to 5, whose identity stays, are also checked byte for byte as in the peer delay tests. Right after a request leaves port 0, a commit gives ports 0 and 1 identity 88-99-AA-BB-CC-DD-EE-F0. The exchanges in flight are not lost (``PD_RESP_MISSED`` stays at zero on every port), and every peer delay frame after the commit carries the new identity. With the new identity on every port the node becomes grandmaster on all six ports, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
+     - Clock identity
 
-Results
-~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -531,16 +585,21 @@ Results
      - Result
    * - ``oc_accuracy``, seed 1
      - std with both directions at most 0.8 x std with one
-     - 17.92 ns with both directions, 23.92 ns with one, ratio 0.749 (1,000 Syncs each)
+     - 17.89 ns with both directions, 23.91 ns with one, ratio 0.748 (1,000 Syncs each)
    * - ``oc_failover``, seed 1
      - offset below 1 µs, time never back
      - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 143.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
+   * - ``quadbox_gm``, seed 1
+     - slaves of both rings within 1 µs of the box, time never back, one step per node
+     - box master 50.9 µs after the last Announce, worst offset to the box 4.91 ns (ring 1) and 4.70 ns (ring 2), worst offset to the grandmaster before it stopped 3.20 ns, 32 generator frames on each ring port of the box checked byte for byte, time rising at every snapshot of every node
 
-   * - ``bmc_redbox_gm`` and ``bmc_redbox_gm_prp``, seed 1
+   * - ``bmc_redbox_gm``, seed 1
      - offset below 1 µs, time never back, one step per node
-     - worst 6.63, 5.92 and 4.56 ns at nodes 0, 2 and 3 (4.56 ns behind the interlink), 20 RedBox Syncs used by each slave, RedBox master 96.7 µs after the last Announce. Both fail because the RedBox steps twice (see below).
+     - worst 4.67, 1.94 and 3.72 ns at nodes 0, 2 and 3 (3.72 ns behind the interlink), 20 RedBox Syncs used by each slave, one step per node. An earlier run failed because the RedBox stepped twice (see below).
 
-The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``), and the last from ``make test``. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and ``ptp_clock_id``, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
+
+The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 754 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the same tree (665 s and 610 s of wall time on a loaded machine). ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
@@ -628,6 +687,10 @@ These tests live in ``dv/tb/tests/pdelay_tests.svh``. Peer delay frames are chec
      - 1
      - Peer delay on all four ring ports while both copies of two-step Syncs and their Follow_Ups arrive on every ring port, and an orphan Follow_Up on each. Every copy is converted on its own port, every port counts its own orphan, answers and measures. It needs the step converter and peer delay in one tree.
      - DR6
+   * - ``pdelay_two_responders``
+     - 1
+     - Peers on ports 0 (one-step), 1 (two-step) and 2 (one-step). On ports 0 and 1 a second responder answers every third or fourth request after the peer, with a turnaround 1 µs off, and on port 1 every fifth two-step answer gets a Follow_Up that names the second responder. Port 2 has its peer alone. Read between the ticks of 16 intervals, every last sample and filtered link delay stays within the bound of its cable. At the end ``PD_MULTI_RESP`` equals the exchanges answered twice, and ``PD_RESP_MISSED`` equals the exchanges answered twice or given a stray Follow_Up, on each port.
+     - Peer delay, second responder
 
 Assumptions
 ~~~~~~~~~~~
