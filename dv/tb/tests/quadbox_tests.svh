@@ -113,7 +113,7 @@ endtask
 // TRAFFIC
 
 // Hosts that must get a frame from `sender` to `dst` once, when every box joins the rings.
-function automatic void qb_destinations(int sender, int pair, bit [47:0] dst, ref bit hosts[int]);
+function automatic void qb_destinations(int sender, int pair, bit [47:0] dst, output bit hosts[int]);
   int nodes = qb_node_count();
   hosts.delete();
   for (int node = 0; node < nodes; node++) begin

@@ -53,6 +53,7 @@ task automatic test_ring_two_step();
   longint follow_corr[Syncs];
   bit [79:0] origin[Syncs];
   longint link_delay[4][NUM_RING];
+  virtual rsp_node_tb_if node_vif;
   if (!ring_four_ready()) return;
   ring_cable(4);
   ring_start(4);
@@ -63,6 +64,7 @@ task automatic test_ring_two_step();
     end
   end
 
+  node_vif = rsp_tb_env::node(0).vif;
   for (int i = 0; i < Syncs; i++) begin
     rsp_model_pkg::rsp_model_frame sync;
     rsp_model_pkg::rsp_model_frame follow;
@@ -71,10 +73,10 @@ task automatic test_ring_two_step();
     origin[i] = {48'h0000_6000_0000 + 48'(i % 2), 32'(i == 1 ? 0 : 999_999_990 + i)};
     sync = two_step_sync(ring_node_addr(0), 16'h0700 + 16'(i), sync_corr[i], i % 2 == 1);
     follow = follow_up_of(sync, follow_corr[i], origin[i]);
-    @(negedge rsp_tb_env::node(0).vif.clk);
+    @(negedge node_vif.clk);
     rsp_tb_env::host_tx(0).send(sync.data, 4'd0);
     #($urandom_range(4000, 1500) * 1ns);
-    @(negedge rsp_tb_env::node(0).vif.clk);
+    @(negedge node_vif.clk);
     rsp_tb_env::host_tx(0).send(follow.data, 4'd0);
     #($urandom_range(6000, 3000) * 1ns);
   end
