@@ -7,4 +7,7 @@ dv/tb/rsp_tb_pkg.sv
 dv/tb/rsp_model_pkg.sv
 dv/tb/rsp_watchdog.sv
 dv/tb/rsp_switch_harness.sv
+dv/tb/rsp_cov_top.sv
+dv/tb/rsp_cov_fwd.sv
+dv/tb/rsp_cov_dupdisc.sv
 dv/tb/tb_top.sv
