@@ -31,6 +31,7 @@
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
+`include "tests/cov_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -81,6 +82,7 @@ function automatic bit select_test(string name);
     "latency_load": rsp_tb_env::budget = 5_000_000;
     "tc_accuracy": rsp_tb_env::budget = 13_000_000;
     "prp_basic": rsp_tb_env::budget = 200_000;
+    "ptp_port_kinds": rsp_tb_env::budget = 200_000;
     "prp_host_stalled": rsp_tb_env::budget = 150_000;
     "prp_commit_end": rsp_tb_env::budget = 800_000;
     "pdelay_loop": rsp_tb_env::budget = 400_000;
@@ -186,6 +188,7 @@ task automatic run_test(string name);
     "latency_load": test_latency_load();
     "tc_accuracy": test_tc_accuracy();
     "prp_basic": test_prp_basic();
+    "ptp_port_kinds": test_ptp_port_kinds();
     "prp_host_stalled": test_prp_host_stalled();
     "prp_commit_end": test_prp_commit_end();
     "pdelay_loop": test_pdelay_loop();
