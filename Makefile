@@ -16,10 +16,10 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
-	test-verilator elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
+	test-verilator coverage elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig clean
 
-ci: lint test elab servo-model mutants
+ci: lint test elab coverage servo-model mutants
 
 # LINT
 lint: lint-verilator lint-slang regs-check hash-check
@@ -74,6 +74,11 @@ test-verilator:
 		| tee $(BUILD)/verilator/$(TEST)@$(SEED).log
 	grep -q "TEST $(TEST) PASSED" $(BUILD)/verilator/$(TEST)@$(SEED).log
 	! grep -q -e "TEST $(TEST) FAILED" -e "%Error" $(BUILD)/verilator/$(TEST)@$(SEED).log
+
+# LINE, BRANCH AND COVER-POINT COVERAGE
+# The tests of dv/coverage/cov_tests.txt, built by Verilator with coverage
+coverage:
+	python3 dv/coverage/run_coverage.py
 
 # SYNTHESIS LINT
 elab:

@@ -1,0 +1,427 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the shipped RTL, measured in Verilator."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+TOP_F = "rtl/rsp_top.f"
+CHK_F = "rtl/rsp_chk.f"
+TB_F = "dv/tb/tb.f"
+TEST_LIST = "dv/coverage/cov_tests.txt"
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+COVER_WAIVERS = "dv/coverage/cover_waivers.txt"
+KNOWN_LIST = "dv/tests/known_issues.txt"
+TARGET = 90.0
+COVER_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Cover points of the test plan, by covergroup
+COVER_POINTS = {
+    "cg_pair_mode": "Every mode of each pair",
+    "cg_quadbox_role": "Each role of the four ring ports in QuadBox mode",
+    "cg_commit_phase": "Commits in each phase of reception and transmission",
+    "cg_dup_state": "Each duplicate-table state met by a copy",
+    "cg_dup_hit": "New and live keys for each request kind",
+    "cg_queue_full": "Full queues of each class",
+    "cg_ptp_type": "Each PTP message type on each port kind",
+    "cg_corner_fwd": "Corner cases seen by forwarding",
+    "cg_corner_top": "Corner cases seen at the ports",
+}
+
+
+def read_rows(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if text:
+            rows.append((number, text))
+    return rows
+
+
+def shipped_files(root):
+    files = set()
+    for _, text in read_rows(root / TOP_F):
+        if text.startswith(("+", "-")):
+            sys.exit(f"run_coverage: {TOP_F} holds an option this script does not read: {text}")
+        files.add(text)
+    return files
+
+
+def verilator_base():
+    flags = os.environ.get("VERILATOR_FLAGS", "--timing --assert -Wno-fatal").split()
+    return ["verilator", "--binary", *flags, "-Wno-lint", "-Wno-style", "--timescale",
+            "1ns/1ps", *COVER_FLAGS]
+
+
+def build(job, root, log_dir):
+    name, argv, folder = job
+    log = log_dir / f"build_{name}.log"
+    start = time.time()
+    proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True)
+    log.write_text(proc.stdout)
+    ok = proc.returncode == 0 and (folder / ("Vtb_top" if name.startswith("top") else "Vtb")).exists()
+    return name, ok, time.time() - start, log
+
+
+def run(job, root, timeout):
+    name, argv, kind, log, data = job
+    start = time.time()
+    if data.exists():
+        data.unlink()
+    try:
+        proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as err:
+        output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (
+            err.stdout or "")
+        output += f"\nrun_coverage: wall-clock limit of {timeout} s reached\n"
+        code = -1
+    log.write_text(output)
+    if kind == "unit":
+        summaries = run_tests.UNIT_SUMMARY.findall(output)
+        passed = (code == 0 and bool(summaries) and int(summaries[-1][1]) == 0
+                  and int(summaries[-1][0]) > 0)
+    else:
+        test = name.split("@", 1)[0]
+        passed = (code == 0 and f"TEST {test} PASSED" in output
+                  and f"TEST {test} FAILED" not in output and "%Error" not in output)
+    if not passed and data.exists():
+        data.unlink()
+    if passed and not data.exists():
+        output += "\nrun_coverage: no coverage file written\n"
+        log.write_text(output)
+        passed = False
+    return name, passed, time.time() - start, log
+
+
+def span_lines(span):
+    lines = set()
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit() and (not last or last.isdigit()):
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_database(path, shipped, problems):
+    """Line and branch points of the shipped RTL, and covergroup bins, from a coverage file.
+
+    Points of every instance and parameter set of one source line are summed. A source line
+    counts as hit when any statement block that spans it ran.
+    """
+    lines = {}
+    branches = {}
+    bins = {}
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and text.startswith("# SystemC::Coverage"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            problems.append(f"{path.name}:{number}: unparsed line")
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            key, _, value = item.partition("\x02")
+            if key:
+                fields[key] = value
+        count = int(match.group(2))
+        kind = fields.get("t", "")
+        if fields.get("page", "").startswith("v_covergroup/"):
+            name = fields.get("h", "")
+            bins[name] = bins.get(name, 0) + count
+            continue
+        name = fields.get("f", "")
+        if name not in shipped:
+            continue
+        if kind not in ("line", "branch") or not fields.get("l", "").isdigit():
+            problems.append(f"{path.name}:{number}: unparsed point of {name}")
+            continue
+        line = int(fields["l"])
+        if kind == "line":
+            table = lines.setdefault(name, {})
+            for covered in span_lines(fields.get("S", "")) or {line}:
+                table[covered] = table.get(covered, 0) + count
+        else:
+            key = (line, fields.get("n", ""), fields.get("o", ""))
+            table = branches.setdefault(name, {})
+            table[key] = table.get(key, 0) + count
+    for name in branches:
+        lines.setdefault(name, {})
+    for name in lines:
+        branches.setdefault(name, {})
+    return lines, branches, bins
+
+
+def read_exclusions(root, lines, branches, problems):
+    excluded = {}
+    path = root / EXCLUSIONS
+    if not path.exists():
+        problems.append(f"{EXCLUSIONS} is missing")
+        return excluded
+    for number, text in read_rows(path):
+        match = re.fullmatch(r"(\S+):(\d+)\s+(\S.*)", text)
+        if not match:
+            problems.append(f"{EXCLUSIONS}:{number}: needs FILE:LINE and a reason: {text}")
+            continue
+        name, line, _ = match.group(1), int(match.group(2)), match.group(3)
+        if name not in lines:
+            problems.append(f"{EXCLUSIONS}:{number}: {name} is not shipped RTL with coverage")
+            continue
+        has_branch = any(key[0] == line for key in branches[name])
+        if line not in lines[name] and not has_branch:
+            problems.append(f"{EXCLUSIONS}:{number}: {name}:{line} has no coverage point")
+            continue
+        excluded.setdefault(name, set()).add(line)
+    return excluded
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=TEST_LIST)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("NPROC", os.cpu_count() or 2)))
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the data of the last run")
+    parser.add_argument("--no-build", action="store_true",
+                        help="run the binaries of the last build")
+    parser.add_argument("--only", nargs="+", metavar="NAME",
+                        help="run these rows of the list and keep the other data")
+    args = parser.parse_args()
+
+    root = ROOT
+    build_dir = root / os.environ.get("BUILD", "build") / "coverage"
+    data_dir = build_dir / "data"
+    log_dir = build_dir / "logs"
+    for folder in (data_dir, log_dir):
+        folder.mkdir(parents=True, exist_ok=True)
+    list_path = root / args.list
+    if not list_path.exists():
+        sys.exit(f"run_coverage: {args.list} is missing")
+    rows = [text.split() for _, text in read_rows(list_path)]
+    if not rows:
+        sys.exit(f"run_coverage: {args.list} names no test; an empty run is a failure")
+    known = {row[0] for row in run_tests.read_list(root, KNOWN_LIST)}
+    problems = []
+    start = time.time()
+
+    # BUILDS
+    builds = {}
+    runs = []
+    for row in rows:
+        name = row[0]
+        if name.startswith("unit_"):
+            unit = name[len("unit_"):]
+            tb_f = root / "dv" / "unit" / unit / "tb.f"
+            if not tb_f.exists():
+                sys.exit(f"run_coverage: no unit testbench {unit}")
+            folder = build_dir / name
+            builds[name] = (name, verilator_base() + [
+                "-j", "2", "-Mdir", str(folder), "-f", str(tb_f.relative_to(root)),
+                "--top-module", "tb"], folder)
+            runs.append((name, [str(folder / "Vtb")], "unit", name))
+            continue
+        seed = row[1] if len(row) > 1 else "1"
+        params = sorted(word for word in row[2:] if "=" in word and not word.startswith("+"))
+        plusargs = [word for word in row[2:] if word.startswith("+")]
+        key = "top" + "".join("_" + word.replace("=", "").lower() for word in params)
+        folder = build_dir / key
+        builds[key] = (key, verilator_base() + [
+            "-j", "2", *[f"-G{word}" for word in params], "-Mdir", str(folder),
+            "-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top-module", "tb_top"], folder)
+        label = f"{name}@{seed}"
+        runs.append((label, [str(folder / "Vtb_top"), f"+test={name}", f"+seed={seed}",
+                             f"+rundir={build_dir / 'runs' / label}",
+                             "+verilator+error+limit+1000", f"+verilator+seed+{seed}"],
+                      "top", key))
+
+    if args.only:
+        wanted = set(args.only)
+        runs = [run for run in runs if run[0] in wanted or run[0].split("@", 1)[0] in wanted]
+        builds = {key: job for key, job in builds.items() if key in {run[3] for run in runs}}
+        if not runs:
+            sys.exit("run_coverage: --only names no row of the list")
+
+    failed = []
+    if not args.report_only and not args.no_build:
+        build_jobs = max(1, args.jobs // 2)
+        # The top builds are the slowest, so they go first
+        order = sorted(builds.values(), key=lambda job: not job[0].startswith("top"))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as pool:
+            for name, ok, elapsed, log in pool.map(lambda job: build(job, root, log_dir), order):
+                print(f"{'BUILT' if ok else 'FAIL':5} {name:40} {elapsed:7.1f} s  "
+                      f"{log.relative_to(root)}", flush=True)
+                if not ok:
+                    failed.append(f"build {name}")
+        if failed:
+            print("run_coverage: a build failed; nothing was run")
+            return 1
+
+    if not args.report_only:
+        # RUNS
+        jobs = []
+        for label, argv, kind, key in runs:
+            data = data_dir / f"{label}.dat"
+            argv = argv + [f"+verilator+coverage+file+{data}"]
+            jobs.append((label, argv, kind, log_dir / f"{label}.log", data))
+        if not args.only:
+            for old in data_dir.glob("*.dat"):
+                old.unlink()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(run, job, root, args.timeout) for job in jobs]
+            for future in concurrent.futures.as_completed(futures):
+                label, ok, elapsed, log = future.result()
+                base = label.split("@", 1)[0]
+                if ok:
+                    state = "PASS"
+                elif base in known or label in known:
+                    state = "KNOWN"
+                else:
+                    state = "FAIL"
+                    failed.append(label)
+                print(f"{state:5} {label:40} {elapsed:7.1f} s  {log.relative_to(root)}",
+                      flush=True)
+
+    # MERGE
+    every_run = [row[0] if row[0].startswith("unit_") else
+                 f"{row[0]}@{row[1] if len(row) > 1 else '1'}" for row in rows]
+    data_files = [data_dir / f"{label}.dat" for label in every_run
+                  if (data_dir / f"{label}.dat").exists()]
+    if not data_files:
+        print("run_coverage: no coverage data")
+        return 1
+    for label in every_run:
+        if not (data_dir / f"{label}.dat").exists():
+            problems.append(f"{label}: no coverage data")
+    merged = build_dir / "merged.dat"
+    info = build_dir / "merged.info"
+    # The lcov file is for browsing only; the figures come from the database itself
+    for argv in (["verilator_coverage", "--write", str(merged), *map(str, data_files)],
+                 ["verilator_coverage", "--write-info", str(info), str(merged)]):
+        proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True)
+        if proc.returncode != 0:
+            print(proc.stdout)
+            print(f"run_coverage: {argv[0]} {argv[1]} failed")
+            return 1
+
+    # LINES AND BRANCHES
+    shipped = shipped_files(root)
+    lines, branches, bins = read_database(merged, shipped, problems)
+    missing = sorted(name for name in shipped if name not in lines)
+    for name in missing:
+        if name.endswith("_pkg.sv") or name.endswith("_if.sv"):
+            continue
+        problems.append(f"{name}: shipped, but no coverage data")
+    excluded = read_exclusions(root, lines, branches, problems)
+
+    units = {}
+    for name in sorted(lines):
+        unit = Path(name).parent.name
+        skip = excluded.get(name, set())
+        tally = units.setdefault(unit, [0, 0, 0, 0, 0])
+        for line, count in lines[name].items():
+            if line in skip:
+                tally[4] += 1
+                continue
+            tally[1] += 1
+            tally[0] += count > 0
+        for (line, _, _), count in branches[name].items():
+            if line in skip:
+                continue
+            tally[3] += 1
+            tally[2] += count > 0
+
+    report = []
+    report.append(f"Coverage of the shipped RTL ({TOP_F}) from {args.list}, "
+                  f"{len(data_files)} of its {len(every_run)} runs")
+    report.append("Bound checkers and testbench code are not counted.")
+    report.append(f"{'unit':12} {'lines':>16} {'%':>6} {'branches':>16} {'%':>6} {'excluded':>8}")
+    total = [0, 0, 0, 0, 0]
+    for unit, tally in sorted(units.items()):
+        total = [a + b for a, b in zip(total, tally)]
+        report.append(f"{unit:12} {tally[0]:>7} of {tally[1]:>5} {percent(tally[0], tally[1]):6.1f} "
+                      f"{tally[2]:>7} of {tally[3]:>5} {percent(tally[2], tally[3]):6.1f} "
+                      f"{tally[4]:>8}")
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    report.append(f"{'total':12} {total[0]:>7} of {total[1]:>5} {line_pct:6.1f} "
+                  f"{total[2]:>7} of {total[3]:>5} {branch_pct:6.1f} {total[4]:>8}")
+
+    # COVER POINTS
+    waivers = {}
+    waiver_path = root / COVER_WAIVERS
+    if not waiver_path.exists():
+        problems.append(f"{COVER_WAIVERS} is missing")
+    else:
+        for number, text in read_rows(waiver_path):
+            match = re.fullmatch(r"(\S+)\s+(\S.*)", text)
+            if not match:
+                problems.append(f"{COVER_WAIVERS}:{number}: needs a bin and a reason: {text}")
+                continue
+            waivers[match.group(1)] = match.group(2)
+    report.append("")
+    report.append("Cover points")
+    unlisted = []
+    for group, title in COVER_POINTS.items():
+        names = sorted(name for name in bins if name.split(".", 1)[0] == group)
+        if not names:
+            problems.append(f"covergroup {group} is not in the coverage data")
+            continue
+        hit = sum(bins[name] > 0 for name in names)
+        report.append(f"  {title} ({group}): {hit} of {len(names)} bins hit")
+        for name in names:
+            if bins[name] > 0:
+                state = f"hit {bins[name]}"
+                if name in waivers:
+                    state += " (listed as not reached)"
+            elif name in waivers:
+                state = f"listed: {waivers[name]}"
+            else:
+                state = "NOT HIT"
+                unlisted.append(name)
+            report.append(f"    {name.split('.', 2)[-1]:28} {state}")
+    for name in waivers:
+        if name not in bins:
+            problems.append(f"{COVER_WAIVERS}: {name} is no bin of the coverage data")
+
+    report.append("")
+    report.append(f"Wall time {time.time() - start:.0f} s")
+    text = "\n".join(report)
+    (build_dir / "report.txt").write_text(text + "\n")
+    print(text)
+
+    verdict = 0
+    for problem in problems:
+        print(f"run_coverage: {problem}")
+        verdict = 1
+    for name in failed:
+        print(f"run_coverage: failed: {name}")
+        verdict = 1
+    if line_pct < TARGET or branch_pct < TARGET:
+        print(f"run_coverage: below the {TARGET:.0f} % target")
+        verdict = 1
+    for name in unlisted:
+        print(f"run_coverage: cover point not hit and not listed: {name}")
+        verdict = 1
+    print("coverage " + ("PASSED" if verdict == 0 else "FAILED"))
+    return verdict
+
+
+if __name__ == "__main__":
+    sys.exit(main())
