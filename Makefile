@@ -76,9 +76,10 @@ test-verilator:
 	! grep -q -e "TEST $(TEST) FAILED" -e "%Error" $(BUILD)/verilator/$(TEST)@$(SEED).log
 
 # LINE, BRANCH AND COVER-POINT COVERAGE
-# The tests of dv/coverage/cov_tests.txt, built by Verilator with coverage
+# The tests of COV_LIST, built by Verilator with coverage
+COV_LIST ?= dv/coverage/cov_tests.txt
 coverage:
-	python3 dv/coverage/run_coverage.py
+	python3 dv/coverage/run_coverage.py --list $(COV_LIST)
 
 # SYNTHESIS LINT
 elab:

@@ -347,6 +347,18 @@ def main():
             tally[3] += 1
             tally[2] += count > 0
 
+    # Every line and arm not hit, for reading beside the source
+    missed = []
+    for name in sorted(lines):
+        skip = excluded.get(name, set())
+        for line in sorted(lines[name]):
+            if line not in skip and lines[name][line] == 0:
+                missed.append(f"{name}:{line} line")
+        for (line, column, arm), count in sorted(branches[name].items()):
+            if line not in skip and count == 0:
+                missed.append(f"{name}:{line} branch {arm} (column {column})")
+    (build_dir / "missed.txt").write_text("\n".join(missed) + "\n")
+
     report = []
     report.append(f"Coverage of the shipped RTL ({TOP_F}) from {args.list}, "
                   f"{len(data_files)} of its {len(every_run)} runs")
