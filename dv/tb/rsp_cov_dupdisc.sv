@@ -56,13 +56,31 @@ module rsp_cov_dupdisc
   cg_dup_state state_cg = new();
   cg_dup_hit   hit_cg = new();
 
+  // The simulator writes no coverage database, so every sample is also tallied and printed
+  // at the end as COVER lines.
+  int unsigned tally[string];
+
+  function automatic void sample_state(int unsigned value);
+    state_cg.sample(value);
+    tally[$sformatf("cg_dup_state %0d", value)]++;
+  endfunction
+
+  function automatic void sample_hit(int unsigned value);
+    hit_cg.sample(value);
+    tally[$sformatf("cg_dup_hit %0d", value)]++;
+  endfunction
+
+  final begin
+    foreach (tally[key]) $display("COVER %s %0d", key, tally[key]);
+  end
+
   // A port is met when the request names it, as candidate, confirmed port or arrival port
   always @(posedge clk) begin
     if (rst_n && cmp_valid && !cmp_walk) begin
-      hit_cg.sample(int'(kind) * 2 + int'(hit));
+      sample_hit(int'(kind) * 2 + int'(hit));
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (cand[p] || confirm[p] || (arrival_set && arrival == port_t'(p))) begin
-          state_cg.sample(int'(kind) * 4 + int'(state[p]));
+          sample_state(int'(kind) * 4 + int'(state[p]));
         end
       end
     end

@@ -118,10 +118,10 @@ module rsp_cov_fwd
   covergroup cg_queue_full with function sample (int unsigned qclass);
     option.per_instance = 0;
     cp_class: coverpoint qclass {
-      bins ring = {QC_RING};
-      bins linklocal = {QC_LINKLOCAL};
-      bins gen = {QC_GEN};
-      bins local_ = {QC_LOCAL};
+      bins ring = {0};
+      bins linklocal = {1};
+      bins gen = {2};
+      bins local_ = {3};
     }
   endgroup
 
@@ -140,6 +140,39 @@ module rsp_cov_fwd
   cg_queue_full   full_cg = new();
   cg_corner_fwd   corner_cg = new();
 
+  // The simulator writes no coverage database, so every sample is also tallied and printed
+  // at the end as COVER lines.
+  int unsigned tally[string];
+
+  function automatic void sample_mode(int unsigned value);
+    mode_cg.sample(value);
+    tally[$sformatf("cg_pair_mode %0d", value)]++;
+  endfunction
+
+  function automatic void sample_role(int unsigned value);
+    role_cg.sample(value);
+    tally[$sformatf("cg_quadbox_role %0d", value)]++;
+  endfunction
+
+  function automatic void sample_ptp(int unsigned value);
+    ptp_cg.sample(value);
+    tally[$sformatf("cg_ptp_type %0d", value)]++;
+  endfunction
+
+  function automatic void sample_full(int unsigned value);
+    full_cg.sample(value);
+    tally[$sformatf("cg_queue_full %0d", value)]++;
+  endfunction
+
+  function automatic void sample_corner(int unsigned value);
+    corner_cg.sample(value);
+    tally[$sformatf("cg_corner_fwd %0d", value)]++;
+  endfunction
+
+  final begin
+    foreach (tally[key]) $display("COVER %s %0d", key, tally[key]);
+  end
+
   logic [NUM_PORTS-1:0][NUM_QCLASS-1:0] credit_q;
   logic [3:0]                           high_seq;
 
@@ -156,10 +189,10 @@ module rsp_cov_fwd
         if (hdr_valid[p] && hdr_ready[p]) begin
           automatic mode_e mode = sets[p][hdr_rec[p].cfg_set].mode;
           if (p != HOST_PORT) begin
-            mode_cg.sample(((p < 4) ? p / 2 : p - 4) * 8 + int'(mode));
+            sample_mode(((p < 4) ? p / 2 : p - 4) * 8 + int'(mode));
           end
           if (hdr_rec[p].ptp && !hdr_rec[p].gen) begin
-            ptp_cg.sample(port_kind(p, mode) * 16 + int'(hdr_rec[p].ptp_msg));
+            sample_ptp(port_kind(p, mode) * 16 + int'(hdr_rec[p].ptp_msg));
           end
 
           // A wrap is a low number after a high one on the same port; mid-range numbers forget it
@@ -167,7 +200,7 @@ module rsp_cov_fwd
             if (hdr_rec[p].hsr_seq >= 16'hFFF0) begin
               high_seq[p] <= 1'b1;
             end else if (hdr_rec[p].hsr_seq <= 16'h000F) begin
-              if (high_seq[p]) corner_cg.sample(0);
+              if (high_seq[p]) sample_corner(0);
             end else if (hdr_rec[p].hsr_seq >= 16'h4000 && hdr_rec[p].hsr_seq < 16'hC000) begin
               high_seq[p] <= 1'b0;
             end
@@ -184,10 +217,10 @@ module rsp_cov_fwd
     if (rst_n) begin
       if (enq_valid && enq_ready && enq_entry.action.ingress < 4
           && active[enq_entry.action.ingress].mode == MODE_QUADBOX) begin
-        role_cg.sample(int'(enq_entry.action.ingress) * 8 + int'(enq_entry.egress));
+        sample_role(int'(enq_entry.action.ingress) * 8 + int'(enq_entry.egress));
       end
       if (req_valid && req_ready && req.kind == DUP_UNDO && req.confirm != '0) begin
-        corner_cg.sample(1);
+        sample_corner(1);
       end
     end
   end
@@ -197,7 +230,7 @@ module rsp_cov_fwd
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_QCLASS; c++) begin
-          if (credit_q[p][c] && !credit[p][c] && active[p].enable) full_cg.sample(c);
+          if (credit_q[p][c] && !credit[p][c] && active[p].enable) sample_full(c);
         end
       end
       credit_q <= credit;

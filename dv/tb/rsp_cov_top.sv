@@ -63,6 +63,24 @@ module rsp_cov_top
   cg_commit_phase commit_cg = new();
   cg_corner_top   corner_cg = new();
 
+  // The simulator writes no coverage database, so every sample is also tallied and printed
+  // at the end as COVER lines.
+  int unsigned tally[string];
+
+  function automatic void sample_commit(int unsigned value);
+    commit_cg.sample(value);
+    tally[$sformatf("cg_commit_phase %0d", value)]++;
+  endfunction
+
+  function automatic void sample_corner(int unsigned value);
+    corner_cg.sample(value);
+    tally[$sformatf("cg_corner_top %0d", value)]++;
+  endfunction
+
+  final begin
+    foreach (tally[key]) $display("COVER %s %0d", key, tally[key]);
+  end
+
   longint                cycle;
   longint                rx_end_at    [NUM_GMII];
   longint                tx_end_at    [NUM_GMII];
@@ -88,7 +106,7 @@ module rsp_cov_top
           automatic int length = rx_bytes - 4;
           if (suffix == 16'h88FB && (lan_id == 4'hA || lan_id == 4'hB)
               && lsdu != length - 14 && lsdu != length - 18) begin
-            corner_cg.sample(1);
+            sample_corner(1);
           end
         end
         sfd      <= 1'b0;
@@ -135,9 +153,9 @@ module rsp_cov_top
       if (psel && penable && pwrite && pready && !pslverr && paddr == rsp_reg_pkg::REG_COMMIT) begin
         for (int p = 0; p < NUM_GMII; p++) begin
           if (pwdata[p]) begin
-            commit_cg.sample(rx_phase(p));
-            commit_cg.sample(8 + tx_phase(p));
-            if (tx_phase(p) == PhasePayload) corner_cg.sample(2);
+            sample_commit(rx_phase(p));
+            sample_commit(8 + tx_phase(p));
+            if (tx_phase(p) == PhasePayload) sample_corner(2);
           end
         end
       end
@@ -145,10 +163,10 @@ module rsp_cov_top
       // A Sync held on one ring port expires while its pair partner saw the later Follow_Up
       for (int p = 0; p < 4; p++) begin
         if (follow_up[p]) follow_up_at[p] <= cycle;
-        if (step_timeout[p] && follow_up_at[p^1] > follow_up_at[p]) corner_cg.sample(0);
+        if (step_timeout[p] && follow_up_at[p^1] > follow_up_at[p]) sample_corner(0);
       end
 
-      if (rate_drop != '0) corner_cg.sample(3);
+      if (rate_drop != '0) sample_corner(3);
     end
   end
 
