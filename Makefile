@@ -16,7 +16,7 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
-	test-verilator coverage elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
+	test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig clean
 
 ci: lint test elab coverage servo-model mutants
@@ -80,6 +80,10 @@ test-verilator:
 COV_LIST ?= dv/coverage/cov_tests.txt
 coverage:
 	python3 dv/coverage/run_coverage.py --list $(COV_LIST)
+
+# The cover points alone, from the tests of dv/coverage/cover_tests.txt in the simulator
+cover-points:
+	python3 dv/coverage/run_coverage.py --simulator --list dv/coverage/cover_tests.txt
 
 # SYNTHESIS LINT
 elab:

@@ -186,6 +186,114 @@ def read_exclusions(root, lines, branches, problems):
     return excluded
 
 
+def bin_table(root):
+    """(covergroup, sampled value) -> 'group.point.bin', from the collectors' source."""
+    table = {}
+    for path in sorted((root / "dv" / "tb").glob("rsp_cov_*.sv")):
+        group = point = None
+        for text in path.read_text().splitlines():
+            match = re.match(r"\s*covergroup\s+(\w+)", text)
+            if match:
+                group = match.group(1)
+            match = re.match(r"\s*(\w+):\s*coverpoint\b", text)
+            if match:
+                point = match.group(1)
+            match = re.match(r"\s*bins\s+(\w+)\s*=\s*\{(\d+)\};", text)
+            if match and group and point:
+                table[(group, int(match.group(2)))] = f"{group}.{point}.{match.group(1)}"
+    return table
+
+
+def simulator_bins(root, logs):
+    """Covergroup bins from the COVER tallies that the collectors print in the simulator."""
+    table = bin_table(root)
+    bins = {name: 0 for name in table.values()}
+    for log in logs:
+        for text in log.read_text(errors="replace").splitlines():
+            match = re.match(r"COVER (\w+) (\d+) (\d+)$", text.strip())
+            if not match:
+                continue
+            key = (match.group(1), int(match.group(2)))
+            if key in table:
+                bins[table[key]] += int(match.group(3))
+    return bins
+
+
+def cover_point_report(root, bins, problems):
+    report = ["Cover points"]
+    unlisted = []
+    waivers = {}
+    waiver_path = root / COVER_WAIVERS
+    if not waiver_path.exists():
+        problems.append(f"{COVER_WAIVERS} is missing")
+    else:
+        for number, text in read_rows(waiver_path):
+            match = re.fullmatch(r"(\S+)\s+(\S.*)", text)
+            if not match:
+                problems.append(f"{COVER_WAIVERS}:{number}: needs a bin and a reason: {text}")
+                continue
+            waivers[match.group(1)] = match.group(2)
+    for group, title in COVER_POINTS.items():
+        names = sorted(name for name in bins if name.split(".", 1)[0] == group)
+        if not names:
+            problems.append(f"covergroup {group} is not in the coverage data")
+            continue
+        hit = sum(bins[name] > 0 for name in names)
+        report.append(f"  {title} ({group}): {hit} of {len(names)} bins hit")
+        for name in names:
+            if bins[name] > 0:
+                state = f"hit {bins[name]}"
+                if name in waivers:
+                    state += " (listed as not reached)"
+            elif name in waivers:
+                state = f"listed: {waivers[name]}"
+            else:
+                state = "NOT HIT"
+                unlisted.append(name)
+            report.append(f"    {name.split('.', 2)[-1]:28} {state}")
+    for name in waivers:
+        if name not in bins:
+            problems.append(f"{COVER_WAIVERS}: {name} is no bin of the coverage data")
+    return report, unlisted
+
+
+def simulator_cover_points(root, rows, args, problems, start):
+    tops = [row for row in rows if not row[0].startswith("unit_")]
+    labels = [f"{row[0]}@{row[1] if len(row) > 1 else '1'}" for row in tops]
+    if not args.report_only:
+        proc = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(args.jobs),
+                               "--only", *sorted({row[0] for row in tops})], cwd=root)
+        if proc.returncode != 0:
+            problems.append("a test failed in the simulator")
+    build = root / os.environ.get("BUILD", "build")
+    logs = []
+    for label in labels:
+        log = build / "tests" / f"{label}.log"
+        if log.exists():
+            logs.append(log)
+        else:
+            problems.append(f"{label}: no log")
+    bins = simulator_bins(root, logs)
+    report = [f"Cover points in the simulator from {args.list}, {len(logs)} of its "
+              f"{len(labels)} top-level runs"]
+    cover_lines, unlisted = cover_point_report(root, bins, problems)
+    report += cover_lines
+    report.append(f"Wall time {time.time() - start:.0f} s")
+    text = "\n".join(report)
+    (build / "coverage").mkdir(parents=True, exist_ok=True)
+    (build / "coverage" / "cover_points.txt").write_text(text + "\n")
+    print(text)
+    verdict = 0
+    for problem in problems:
+        print(f"run_coverage: {problem}")
+        verdict = 1
+    for name in unlisted:
+        print(f"run_coverage: cover point not hit and not listed: {name}")
+        verdict = 1
+    print("cover points " + ("PASSED" if verdict == 0 else "FAILED"))
+    return verdict
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -200,6 +308,8 @@ def main():
                         help="merge and report the data of the last run")
     parser.add_argument("--no-build", action="store_true",
                         help="run the binaries of the last build")
+    parser.add_argument("--simulator", action="store_true",
+                        help="cover points only, from the top-level rows run in the simulator")
     parser.add_argument("--only", nargs="+", metavar="NAME",
                         help="run these rows of the list and keep the other data")
     args = parser.parse_args()
@@ -219,6 +329,9 @@ def main():
     known = {row[0] for row in run_tests.read_list(root, KNOWN_LIST)}
     problems = []
     start = time.time()
+
+    if args.simulator:
+        return simulator_cover_points(root, rows, args, problems, start)
 
     # BUILDS
     builds = {}
@@ -376,41 +489,9 @@ def main():
                   f"{total[2]:>7} of {total[3]:>5} {branch_pct:6.1f} {total[4]:>8}")
 
     # COVER POINTS
-    waivers = {}
-    waiver_path = root / COVER_WAIVERS
-    if not waiver_path.exists():
-        problems.append(f"{COVER_WAIVERS} is missing")
-    else:
-        for number, text in read_rows(waiver_path):
-            match = re.fullmatch(r"(\S+)\s+(\S.*)", text)
-            if not match:
-                problems.append(f"{COVER_WAIVERS}:{number}: needs a bin and a reason: {text}")
-                continue
-            waivers[match.group(1)] = match.group(2)
     report.append("")
-    report.append("Cover points")
-    unlisted = []
-    for group, title in COVER_POINTS.items():
-        names = sorted(name for name in bins if name.split(".", 1)[0] == group)
-        if not names:
-            problems.append(f"covergroup {group} is not in the coverage data")
-            continue
-        hit = sum(bins[name] > 0 for name in names)
-        report.append(f"  {title} ({group}): {hit} of {len(names)} bins hit")
-        for name in names:
-            if bins[name] > 0:
-                state = f"hit {bins[name]}"
-                if name in waivers:
-                    state += " (listed as not reached)"
-            elif name in waivers:
-                state = f"listed: {waivers[name]}"
-            else:
-                state = "NOT HIT"
-                unlisted.append(name)
-            report.append(f"    {name.split('.', 2)[-1]:28} {state}")
-    for name in waivers:
-        if name not in bins:
-            problems.append(f"{COVER_WAIVERS}: {name} is no bin of the coverage data")
+    cover_lines, unlisted = cover_point_report(root, bins, problems)
+    report += cover_lines
 
     report.append("")
     report.append(f"Wall time {time.time() - start:.0f} s")
