@@ -13,11 +13,11 @@ localparam bit [3:0] ALL_PTP_TYPES[10] = '{
     PTP_MANAGEMENT
 };
 
-// Pair 0 is an HSR-SAN RedBox and pair 1 a PRP node. Every messageType arrives once on ring
-// port 0, LAN port 2, interlink 4 and from the host. Each is counted as a good frame, and no
+// Pair 0 is a PRP node and pair 1 an HSR-SAN RedBox. Every messageType arrives once on LAN
+// port 0, ring port 2, interlink 5 and from the host. Each is counted as a good frame, and no
 // peer delay message of another clock leaves any GMII port.
 task automatic test_ptp_port_kinds();
-  localparam int Ports[3] = '{0, 2, 4};
+  localparam int Ports[3] = '{0, 2, 5};
   rsp_axis_source source = rsp_tb_env::host_tx(0);
   counters_t      earlier [NUM_PORTS];
   counters_t      later   [NUM_PORTS];
@@ -25,9 +25,9 @@ task automatic test_ptp_port_kinds();
 
   bring_up(0);
   for (int port = 0; port < NUM_PORTS; port++) begin
-    bit prp_pair = port == 2 || port == 3 || port == 5;
-    set_port(0, port, port_ctrl(prp_pair ? MODE_PRP : MODE_HSR_SAN, 1'b1, port == 1 || port == 3),
-             NODE_ADDR);
+    bit redbox_pair = port == 2 || port == 3 || port == 5;
+    set_port(0, port, port_ctrl(redbox_pair ? MODE_HSR_SAN : MODE_PRP, 1'b1,
+                                port == 1 || port == 3), NODE_ADDR);
   end
   commit_ports(0, 7'h7F);
   foreach (Ports[i]) read_counters(0, Ports[i], earlier[Ports[i]]);
@@ -40,14 +40,14 @@ task automatic test_ptp_port_kinds();
           ALL_PTP_TYPES[t], PEER_ADDR, rsp_model_pkg::model_port_identity(PEER_ADDR, 16'd1),
           16'(16 * i + t), 64'(t) << 16);
       frame.pad();
-      if (Ports[i] == 0) frame.insert_hsr_tag(4'd0, 16'h0300 + 16'(t));
+      if (Ports[i] == 2) frame.insert_hsr_tag(4'd0, 16'h0300 + 16'(t));
       ring_phy_send(0, Ports[i], frame, 40);
     end
     begin
       rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::model_make_ptp(
           ALL_PTP_TYPES[t], HOST_ADDR, rsp_model_pkg::model_port_identity(HOST_ADDR, 16'd1),
           16'(64 + t), '0);
-      source.send(frame.data, 4'd10);
+      source.send(frame.data, 4'd8);
     end
   end
   source.wait_idle(400_000);
