@@ -345,7 +345,7 @@ def main():
                 sys.exit(f"run_coverage: no unit testbench {unit}")
             folder = build_dir / name
             builds[name] = (name, verilator_base() + [
-                "-j", "2", "-Mdir", str(folder), "-f", str(tb_f.relative_to(root)),
+                "-j", "1", "-Mdir", os.path.relpath(folder, root), "-f", str(tb_f.relative_to(root)),
                 "--top-module", "tb"], folder)
             runs.append((name, [str(folder / "Vtb")], "unit", name))
             continue
@@ -355,7 +355,7 @@ def main():
         key = "top" + "".join("_" + word.replace("=", "").lower() for word in params)
         folder = build_dir / key
         builds[key] = (key, verilator_base() + [
-            "-j", "2", *[f"-G{word}" for word in params], "-Mdir", str(folder),
+            "-j", "2", *[f"-G{word}" for word in params], "-Mdir", os.path.relpath(folder, root),
             "-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top-module", "tb_top"], folder)
         label = f"{name}@{seed}"
         runs.append((label, [str(folder / "Vtb_top"), f"+test={name}", f"+seed={seed}",
