@@ -828,6 +828,77 @@ Assumptions
 - A copy that arrives after the commit with the key of a frame handled under the old set is delivered again, because an entry of an earlier epoch never discards a frame. So the host gets such a frame twice across the epoch change, once per epoch.
 - At the ports the specification says only that ``DROP_FLUSH`` counts queued copies dropped because the egress port was taken out, and not when a frame stops being queued. The switch still sends the frame behind the one on the wire when the commit lands in the last 367 ns of a 64-byte frame or the last 303 ns of a 256-byte frame. We accept this because that frame leaves whole and is not counted, and we require that no frame is cut and that the count is exact. If the rule is meant at the wire, these trials fail it.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the shipped RTL and the cover points of the test plan in Verilator, because the simulator counts no line or branch coverage. The script ``dv/coverage/run_coverage.py`` builds the top-level testbench once for each ``NUM_NODES`` that the chosen tests need and each chosen unit testbench, all with ``--coverage-line --coverage-user`` and the bound checkers, runs the tests of ``dv/coverage/cov_tests.txt`` with their seeds, merges the databases with ``verilator_coverage --write`` and reports each RTL folder and the total. Only the files of ``rtl/rsp_top.f`` are counted. Bound checkers, the coverage collectors and all testbench code are left out, and the report says so.
+
+The figures are taken from the merged database itself:
+
+- A line counts once per source file. Verilator places line points on the statement blocks of procedural code, so continuous assignments have none. A line is hit when any block that spans it ran in any instance or parameter set.
+- A branch is one arm of an ``if``, ``case`` or conditional operator, again summed over instances.
+- A line listed in ``dv/coverage/exclusions.txt`` (``FILE:LINE`` and a reason) is removed from both counts. An entry without a reason, or one that names a line with no coverage point, fails the run.
+
+The run fails below 90 % of lines or of branches, on any test that fails or writes no coverage data (unless it is listed in ``dv/tests/known_issues.txt``), on a shipped file with code but no data, on a line of the database it cannot parse and on a cover point that was neither hit nor listed. ``make coverage`` is part of ``make ci``.
+
+Test subset
+~~~~~~~~~~~
+
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: every single-switch test of the test list and every unit testbench. A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from. The report also writes every missed line and branch arm to ``build/coverage/missed.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds into every switch, so they run in both simulators. ``rsp_cov_top`` samples the ports of ``rsp_top`` and the step converter and best-master events, ``rsp_cov_fwd`` the records and grants at the ports of forwarding, and ``rsp_cov_dupdisc`` the entry that each request of the duplicate table finds. Every bin is named and holds one value, so no cross or ``binsof`` is needed (Verilator ignores ``binsof``). ``get_coverage()`` returns 0 in Verilator, so ``make coverage`` reads each bin from the database. The simulator writes no coverage database, so each collector also tallies every value it samples and prints the tallies at the end of the run as ``COVER`` lines. ``make cover-points`` runs the tests of ``dv/coverage/cover_tests.txt`` in the simulator and maps the tallies to the same bins, by the bin values in the collectors' source. Both targets take the bins that no test of their list reaches from ``dv/coverage/cover_waivers.txt``, one bin and its reason a line, and fail on a bin that is neither hit nor listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Covergroup
+     - Sampled
+   * - every mode of each pair
+     - ``cg_pair_mode``
+     - mode of the pair at the header record of each frame on its ring, LAN or interlink port
+   * - each role of the four ring ports in QuadBox mode
+     - ``cg_quadbox_role``
+     - each copy queued from a ring port of a QuadBox, by ingress and egress (same ring, each port of the other ring, host)
+   * - commits in each phase of a frame's reception and transmission
+     - ``cg_commit_phase``
+     - the receive and transmit phase of every GMII port named by a completed ``COMMIT`` write: idle, preamble, header (first 22 bytes), payload, the 64 cycles after the last received byte, the gap after a sent frame
+   * - each duplicate-table state met by a copy
+     - ``cg_dup_state``, ``cg_dup_hit``
+     - request kind against the old state of every port the request names, and whether the key was live
+   * - full queues of each class
+     - ``cg_queue_full``
+     - a queue credit of a class that falls to zero on a port in service
+   * - each PTP message type on each port kind
+     - ``cg_ptp_type``
+     - messageType of every PTP header record on a ring port, a PRP LAN port, an interlink and the host port
+   * - corner cases of the requirements
+     - ``cg_corner_top``, ``cg_corner_fwd``
+     - a Sync held on one ring port that expires after its pair partner saw the later Follow_Up, a frame on a PRP LAN port whose last bytes carry the suffix and a LAN identifier but a wrong LSDU size, an HSR sequence number of 0 to 15 after one of 0xFFF0 or more on the same port, an errored end that turns header-time grants into sent-errored ones, a ``COMMIT`` write while a named port sends payload, and an Announce dropped by the rate limit
+
+``ptp_port_kinds`` (``dv/tb/tests/cov_tests.svh``, one switch) was added for the PTP cover point. Pair 0 is a PRP node and pair 1 an HSR-SAN RedBox, and all ten message types arrive once on LAN port 0, ring port 2, interlink 5 and from the host. Each of these ports must count ten good frames in ``RX_GOOD``, and no peer delay message of another clock may leave a GMII port.
+
+Results
+~~~~~~~
+
+We have not yet completed a run of ``make coverage``, so the 90 % target is not shown. The top-level testbench now elaborates in Verilator, but Verilator inlines every test task into the initial process of ``tb_top``. With coverage this gave 349 MB of C++ in 446 files, one of them a single function of 347,000 lines in a 27 MB file, and its compile did not finish (10 of about 330 objects after 8 minutes at ``-O0``, on a machine that other jobs kept loaded). Keeping the test tasks out of that process (as class methods, for example) is the likely remedy and has not been tried.
+
+Unit testbenches
+  The table gives the unit testbenches alone, built by Verilator with the flags of ``make coverage``, run, and counted by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_units.txt``. UNIT_RUNS of the 18 unit testbenches had been built and run, and every one of them passed. These figures count only the RTL that a unit testbench instantiates, so they are not the figures of the switch. No line is excluded.
+
+UNIT_TABLE
+
+Cover points
+  ``make cover-points`` ran the COVER_RUNS tests of ``dv/coverage/cover_tests.txt`` in the simulator, and every one passed. The table gives the state of each cover point. The bins that were not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
+
+COVER_TABLE
+
+Both simulators
+  The unit testbenches above passed in Verilator, and the tests of ``dv/coverage/cover_tests.txt`` passed in the simulator. No top-level test has run in Verilator with coverage yet, so the two simulators have not been compared on the subset, and ``dv/tests/known_issues.txt`` gains no entry from it. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+
 Formal proofs
 -------------
 

@@ -69,7 +69,8 @@ def build(job, root, log_dir):
     proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True)
     log.write_text(proc.stdout)
-    ok = proc.returncode == 0 and (folder / ("Vtb_top" if name.startswith("top") else "Vtb")).exists()
+    binary = folder / ("Vtb_top" if name.startswith("top") else "Vtb")
+    ok = proc.returncode == 0 and binary.exists()
     return name, ok, time.time() - start, log
 
 
@@ -345,8 +346,8 @@ def main():
                 sys.exit(f"run_coverage: no unit testbench {unit}")
             folder = build_dir / name
             builds[name] = (name, verilator_base() + [
-                "-j", "1", "-Mdir", os.path.relpath(folder, root), "-f", str(tb_f.relative_to(root)),
-                "--top-module", "tb"], folder)
+                "-j", "1", "-Mdir", os.path.relpath(folder, root),
+                "-f", str(tb_f.relative_to(root)), "--top-module", "tb"], folder)
             runs.append((name, [str(folder / "Vtb")], "unit", name))
             continue
         seed = row[1] if len(row) > 1 else "1"
@@ -480,7 +481,8 @@ def main():
     total = [0, 0, 0, 0, 0]
     for unit, tally in sorted(units.items()):
         total = [a + b for a, b in zip(total, tally)]
-        report.append(f"{unit:12} {tally[0]:>7} of {tally[1]:>5} {percent(tally[0], tally[1]):6.1f} "
+        report.append(f"{unit:12} {tally[0]:>7} of {tally[1]:>5} "
+                      f"{percent(tally[0], tally[1]):6.1f} "
                       f"{tally[2]:>7} of {tally[3]:>5} {percent(tally[2], tally[3]):6.1f} "
                       f"{tally[4]:>8}")
     line_pct = percent(total[0], total[1])

@@ -124,7 +124,8 @@ module rsp_cov_top
     end
 
     // The preamble and SFD take the first eight bytes on the transmit side
-    assign rx_line[p] = !sfd ? PhasePreamble : (rx_bytes < HeaderBytes) ? PhaseHeader : PhasePayload;
+    assign rx_line[p] = !sfd ? PhasePreamble
+        : (rx_bytes < HeaderBytes) ? PhaseHeader : PhasePayload;
     assign tx_line[p] = (tx_bytes < 8) ? PhasePreamble
         : (tx_bytes < 8 + HeaderBytes) ? PhaseHeader : PhasePayload;
   end
