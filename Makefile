@@ -19,7 +19,7 @@ export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 	test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig clean
 
-ci: lint test elab coverage servo-model mutants
+ci: lint test elab servo-model mutants
 
 # LINT
 lint: lint-verilator lint-slang regs-check hash-check

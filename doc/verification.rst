@@ -839,7 +839,7 @@ The figures are taken from the merged database itself:
 - A branch is one arm of an ``if``, ``case`` or conditional operator, again summed over instances.
 - A line listed in ``dv/coverage/exclusions.txt`` (``FILE:LINE`` and a reason) is removed from both counts. An entry without a reason, or one that names a line with no coverage point, fails the run.
 
-The run fails below 90 % of lines or of branches, on any test that fails or writes no coverage data (unless it is listed in ``dv/tests/known_issues.txt``), on a shipped file with code but no data, on a line of the database it cannot parse and on a cover point that was neither hit nor listed. ``make coverage`` is part of ``make ci``.
+The run fails below 90 % of lines or of branches, on any test that fails or writes no coverage data (unless it is listed in ``dv/tests/known_issues.txt``), on a shipped file with code but no data, on a line of the database it cannot parse and on a cover point that was neither hit nor listed. ``make coverage`` is not yet part of ``make ci``, because its top-level build does not fit the budget (see Results).
 
 Test subset
 ~~~~~~~~~~~
