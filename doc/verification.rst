@@ -879,7 +879,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
      - ``cg_corner_top``, ``cg_corner_fwd``
      - a Sync held on one ring port that expires after its pair partner saw the later Follow_Up, a frame on a PRP LAN port whose last bytes carry the suffix and a LAN identifier but a wrong LSDU size, an HSR sequence number of 0 to 15 after one of 0xFFF0 or more on the same port, an errored end that turns header-time grants into sent-errored ones, a ``COMMIT`` write while a named port sends payload, and an Announce dropped by the rate limit
 
-``ptp_port_kinds`` (``dv/tb/tests/cov_tests.svh``, one switch) was added for the PTP cover point. Pair 0 is a PRP node and pair 1 an HSR-SAN RedBox, and all ten message types arrive once on LAN port 0, ring port 2, interlink 5 and from the host. Each of these ports must count ten good frames in ``RX_GOOD``, and no peer delay message of another clock may leave a GMII port.
+``ptp_port_kinds`` (``dv/tb/tests/cov_tests.svh``, one switch) was added for the PTP cover point. Pair 0 is a PRP node and pair 1 an HSR-SAN RedBox, and all ten message types arrive once on LAN port 0, ring port 2, interlink 5 and from the host. Each of these ports must count ten good frames in ``RX_GOOD``, and no peer delay message of another clock may leave a GMII port. The pairs then change to an HSR-PRP RedBox and a PRP node, and one Sync on each of the three ports must be counted, so the test also reaches the remaining modes of both pairs.
 
 Results
 ~~~~~~~
@@ -887,17 +887,108 @@ Results
 We have not yet completed a run of ``make coverage``, so the 90 % target is not shown. The top-level testbench now elaborates in Verilator, but Verilator inlines every test task into the initial process of ``tb_top``. With coverage this gave 349 MB of C++ in 446 files, one of them a single function of 347,000 lines in a 27 MB file, and its compile did not finish (10 of about 330 objects after 8 minutes at ``-O0``, on a machine that other jobs kept loaded). Keeping the test tasks out of that process (as class methods, for example) is the likely remedy and has not been tried.
 
 Unit testbenches
-  The table gives the unit testbenches alone, built by Verilator with the flags of ``make coverage``, run, and counted by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_units.txt``. UNIT_RUNS of the 18 unit testbenches had been built and run, and every one of them passed. These figures count only the RTL that a unit testbench instantiates, so they are not the figures of the switch. No line is excluded.
+  The table gives the unit testbenches alone, built by Verilator with the coverage options of ``make coverage``, run, and counted by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_units.txt``. All 18 unit testbenches were built and run. 16 of them passed and are counted. ``unit_pdelay`` and ``unit_proxy`` failed (see below) and are not counted. These figures count only the RTL that a unit testbench instantiates, so they are not the figures of the switch. No line is excluded.
 
-UNIT_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/bmc``
+     - 87 of 88 (98.9 %)
+     - 70 of 74 (94.6 %)
+   * - ``rtl/bufmgr``
+     - 169 of 171 (98.8 %)
+     - 152 of 158 (96.2 %)
+   * - ``rtl/classifier``
+     - 148 of 148 (100.0 %)
+     - 68 of 70 (97.1 %)
+   * - ``rtl/common``
+     - 38 of 38 (100.0 %)
+     - 36 of 36 (100.0 %)
+   * - ``rtl/csr``
+     - 593 of 662 (89.6 %)
+     - 137 of 140 (97.9 %)
+   * - ``rtl/dupdisc``
+     - 92 of 92 (100.0 %)
+     - 70 of 70 (100.0 %)
+   * - ``rtl/fwd``
+     - 376 of 405 (92.8 %)
+     - 216 of 258 (83.7 %)
+   * - ``rtl/host``
+     - 96 of 96 (100.0 %)
+     - 56 of 56 (100.0 %)
+   * - ``rtl/mac``
+     - 114 of 125 (91.2 %)
+     - 119 of 122 (97.5 %)
+   * - ``rtl/ptpgen``
+     - 71 of 72 (98.6 %)
+     - 52 of 52 (100.0 %)
+   * - ``rtl/queue``
+     - 133 of 141 (94.3 %)
+     - 63 of 66 (95.5 %)
+   * - ``rtl/servo``
+     - 198 of 206 (96.1 %)
+     - 85 of 92 (92.4 %)
+   * - ``rtl/stepconv``
+     - 118 of 118 (100.0 %)
+     - 60 of 60 (100.0 %)
+   * - ``rtl/supgen``
+     - 63 of 64 (98.4 %)
+     - 45 of 46 (97.8 %)
+   * - ``rtl/tagger``
+     - 103 of 103 (100.0 %)
+     - 67 of 68 (98.5 %)
+   * - ``rtl/tc``
+     - 133 of 133 (100.0 %)
+     - 77 of 78 (98.7 %)
+   * - ``rtl/timebase``
+     - 30 of 30 (100.0 %)
+     - 40 of 42 (95.2 %)
+   * - total
+     - 2,562 of 2,692 (95.2 %)
+     - 1,413 of 1,488 (95.0 %)
 
 Cover points
-  ``make cover-points`` ran the COVER_RUNS tests of ``dv/coverage/cover_tests.txt`` in the simulator, and every one passed. The table gives the state of each cover point. The bins that were not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
+  ``make cover-points`` ran the 27 tests of ``dv/coverage/cover_tests.txt`` in the simulator, and every one passed. The run took 20 min 27 s with three tests at a time on a loaded machine. The table gives the state of each cover point. The bins that were not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
 
-COVER_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins hit
+     - Not reached
+   * - Every mode of each pair
+     - 10 of 10
+     - none
+   * - Each role of the four ring ports in QuadBox mode
+     - 16 of 16
+     - none
+   * - Commits in each phase of reception and transmission
+     - 10 of 10
+     - none
+   * - Each duplicate-table state met by a copy
+     - 10 of 16
+     - ``reg_err``, ``reg_firm``, ``reg_prov``, ``undo_clear``, ``undo_err``, ``undo_firm``
+   * - New and live keys for each request kind
+     - 6 of 7
+     - ``reg_live``
+   * - Full queues of each class
+     - 1 of 4
+     - ``gen``, ``linklocal``, ``local_``
+   * - Each PTP message type on each port kind
+     - 40 of 40
+     - none
+   * - Corner cases seen by forwarding
+     - 2 of 2
+     - none
+   * - Corner cases seen at the ports
+     - 4 of 4
+     - none
 
 Both simulators
-  The unit testbenches above passed in Verilator, and the tests of ``dv/coverage/cover_tests.txt`` passed in the simulator. No top-level test has run in Verilator with coverage yet, so the two simulators have not been compared on the subset, and ``dv/tests/known_issues.txt`` gains no entry from it. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+  Two unit testbenches pass in the simulator and fail in Verilator, so they are listed in ``dv/tests/known_issues.txt``. In ``unit_pdelay`` the checks of port 4 disagree with the model from its first request on (874 of 555,947 checks fail). In ``unit_proxy`` the learn counts end two misses and two overflows short (5,872 and 4,794 against 5,874 and 4,796). Neither has been traced yet. The other unit testbenches that ran passed in Verilator, and the tests of ``dv/coverage/cover_tests.txt`` passed in the simulator. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
 
 Formal proofs
 -------------

@@ -438,10 +438,10 @@ def main():
     shipped = shipped_files(root)
     lines, branches, bins = read_database(merged, shipped, problems)
     missing = sorted(name for name in shipped if name not in lines)
+    # A file of only declarations, assignments and instances carries no point
     for name in missing:
-        if name.endswith("_pkg.sv") or name.endswith("_if.sv"):
-            continue
-        problems.append(f"{name}: shipped, but no coverage data")
+        if re.search(r"\balways(_ff|_comb|_latch)?\b|\binitial\b", (root / name).read_text()):
+            problems.append(f"{name}: shipped, but no coverage data")
     excluded = read_exclusions(root, lines, branches, problems)
 
     units = {}
