@@ -16,7 +16,7 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
-	test-verilator elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
+	test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig clean
 
 ci: lint test elab servo-model mutants
@@ -74,6 +74,16 @@ test-verilator:
 		| tee $(BUILD)/verilator/$(TEST)@$(SEED).log
 	grep -q "TEST $(TEST) PASSED" $(BUILD)/verilator/$(TEST)@$(SEED).log
 	! grep -q -e "TEST $(TEST) FAILED" -e "%Error" $(BUILD)/verilator/$(TEST)@$(SEED).log
+
+# LINE, BRANCH AND COVER-POINT COVERAGE
+# The tests of COV_LIST, built by Verilator with coverage
+COV_LIST ?= dv/coverage/cov_tests.txt
+coverage:
+	python3 dv/coverage/run_coverage.py --list $(COV_LIST)
+
+# The cover points alone, from the tests of dv/coverage/cover_tests.txt in the simulator
+cover-points:
+	python3 dv/coverage/run_coverage.py --simulator --list dv/coverage/cover_tests.txt
 
 # SYNTHESIS LINT
 elab:
