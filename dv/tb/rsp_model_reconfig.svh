@@ -6,7 +6,7 @@
 //                                          [from, to], with a new mode or node address
 //   rc.rings_joined(node, at)              the rings of the node are joined from `at` on
 //   rc.rings_parted(node, at)              and apart again from `at` on
-//   rc.sent(id, node, pair, from_link, dst, at)
+//   rc.sent(id, node, pair, from_link, dst, src, at)
 //   rc.seen_host(id, node, port, at)       frame on m_axis of node, received on port
 //   rc.seen_wire(id, node, port, at)       good copy on the transmit lines of a GMII port
 //   rc.check(max_report)                   fills checked, lost, duplicated and the other counts
@@ -30,6 +30,7 @@ class rc_frame_rec;
   int             pair;
   bit             from_link;
   bit      [47:0] dst;
+  bit      [47:0] src;
   realtime        sent_at;
   realtime        last_seen;
   int             host_count[RC_NODES][NUM_PAIRS];
@@ -54,6 +55,7 @@ class rsp_model_reconfig;
   realtime joined_from[RC_NODES][$];
   realtime joined_to[RC_NODES][$];
   rc_frame_rec frames[int];
+  bit quadbox_host_both = 1'b1;  // a QuadBox's host frames go into both rings
   int unknown_seen;
   int seen_errored;
 
@@ -99,23 +101,36 @@ class rsp_model_reconfig;
     return cfg;
   endfunction
 
-  // Both pairs of a QuadBox count as touched while its rings are joined.
-  function bit touched(int node, int pair, realtime from, realtime to);
+  function bit changed(int node, int pair, realtime from, realtime to, bit epoch_only);
     foreach (touch_from[node][pair][i]) begin
-      if (touch_from[node][pair][i] <= to && touch_to[node][pair][i] >= from) return 1'b1;
+      if ((touch_epoch[node][pair][i] || !epoch_only) && touch_from[node][pair][i] <= to &&
+          touch_to[node][pair][i] >= from)
+        return 1'b1;
     end
-    return joined(node, from, to);
+    return 1'b0;
+  endfunction
+
+  // A QuadBox stands over a window when its rings are joined for the whole window and neither
+  // pair of its node is changed within it. Both pairs of a QuadBox that joins or parts within
+  // the window count as touched.
+  function bit standing(int node, realtime from, realtime to);
+    if (changed(node, 0, from, to, 1'b0) || changed(node, 1, from, to, 1'b0)) return 1'b0;
+    foreach (joined_from[node][i]) begin
+      if (joined_from[node][i] <= from && joined_to[node][i] >= to) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit touched(int node, int pair, realtime from, realtime to);
+    if (changed(node, pair, from, to, 1'b0)) return 1'b1;
+    return joined(node, from, to) && !standing(node, from, to);
   endfunction
 
   // Only a change of mode, node address or QuadBox membership starts a new epoch, after which
   // the duplicate table may let a frame through once more. A port taken out or put back does not.
   function bit renumbered(int node, int pair, realtime from, realtime to);
-    foreach (touch_from[node][pair][i]) begin
-      if (touch_epoch[node][pair][i] && touch_from[node][pair][i] <= to &&
-          touch_to[node][pair][i] >= from)
-        return 1'b1;
-    end
-    return joined(node, from, to);
+    if (changed(node, pair, from, to, 1'b1)) return 1'b1;
+    return joined(node, from, to) && !standing(node, from, to);
   endfunction
 
   function bit joined(int node, realtime from, realtime to);
@@ -133,14 +148,24 @@ class rsp_model_reconfig;
     return 1'b0;
   endfunction
 
+  // A QuadBox joined or parted within the window
+  function bit quadbox_changing(realtime from, realtime to);
+    for (int node = 0; node < RC_NODES; node++) begin
+      if (joined(node, from, to) && !standing(node, from, to)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // FRAMES
-  function void sent(int id, int node, int pair, bit from_link, bit [47:0] dst, realtime at);
+  function void sent(int id, int node, int pair, bit from_link, bit [47:0] dst, bit [47:0] src,
+                     realtime at);
     rc_frame_rec frame = new();
     frame.id = id;
     frame.node = node;
     frame.pair = pair;
     frame.from_link = from_link;
     frame.dst = dst;
+    frame.src = src;
     frame.sent_at = at;
     frame.last_seen = at;
     frames[id] = frame;
@@ -187,44 +212,96 @@ class rsp_model_reconfig;
     return is_redbox(cfg.mode) && cfg.enable[2] && frame.dst != cfg.addr;
   endfunction
 
-  // A path from the source to `node` whose every node, the ends included, stays untouched and
-  // passes the frame on under its configuration at the send time.
-  function bit clean_path(rc_frame_rec frame, int node, realtime from, realtime to);
-    rc_pair_cfg_t source = cfg_at(frame.node, frame.pair, frame.sent_at);
-    if (frame.pair == 1) begin
-      rc_pair_cfg_t peer = cfg_at(node, 1, frame.sent_at);
-      if (node != (frame.node ^ 1) || peer.mode != source.mode) return 1'b0;
-      return (source.enable[0] && peer.enable[0]) || (source.enable[1] && peer.enable[1]);
-    end
-    for (int step = -1; step <= 1; step += 2) begin
-      int at = frame.node;
-      int out_port = (step > 0) ? 1 : 0;
-      rc_pair_cfg_t cfg = source;
-      if (!cfg.enable[out_port]) continue;
-      for (int hop = 1; hop < RC_NODES; hop++) begin
-        at  = (at + step + RC_NODES) % RC_NODES;
-        cfg = cfg_at(at, 0, frame.sent_at);
-        if (touched(at, 0, from, to)) break;
-        if (!cfg.enable[out_port^1]) break;
-        if (at == node) return 1'b1;
-        if (cfg.mode == MODE_PRP || frame.dst == cfg.addr || !cfg.enable[out_port]) break;
-      end
-    end
-    return 1'b0;
+  static function bit same_kind(mode_e one, mode_e other);
+    if (one == MODE_PRP || other == MODE_PRP) return one == other;
+    return 1'b1;
   endfunction
 
-  function int expect_at(rc_frame_rec frame, int node, int kind, realtime from, realtime to);
-    rc_pair_cfg_t cfg = cfg_at(node, frame.pair, frame.sent_at);
+  // The nodes and pairs that a frame reaches on a clean path: every node on the way, the ends
+  // included, stays untouched and passes the frame on under its configuration at the send time.
+  // A standing QuadBox sends a frame that reaches it on one ring into the other, and a QuadBox's
+  // own host frame goes into both rings.
+  function void reach_all(rc_frame_rec frame, realtime from, realtime to,
+                          output bit reach[RC_NODES][NUM_PAIRS]);
+    bit entered[RC_NODES][NUM_PAIRS];
+    int todo_node[$];
+    int todo_pair[$];
+    foreach (reach[node, pair]) begin
+      reach[node][pair] = 1'b0;
+      entered[node][pair] = 1'b0;
+    end
+    entered[frame.node][frame.pair] = 1'b1;
+    todo_node.push_back(frame.node);
+    todo_pair.push_back(frame.pair);
+    if (quadbox_host_both && !frame.from_link && standing(frame.node, from, to)) begin
+      entered[frame.node][1-frame.pair] = 1'b1;
+      todo_node.push_back(frame.node);
+      todo_pair.push_back(1 - frame.pair);
+    end
+
+    while (todo_node.size() > 0) begin
+      int start = todo_node.pop_front();
+      int pair = todo_pair.pop_front();
+      rc_pair_cfg_t first = cfg_at(start, pair, frame.sent_at);
+
+      // Ring of four, both ways round from the node that sends
+      if (pair == 0) begin
+        for (int step = -1; step <= 1; step += 2) begin
+          int at = start;
+          int out_port = (step > 0) ? 1 : 0;
+          if (!first.enable[out_port]) continue;
+          for (int hop = 1; hop < RC_NODES; hop++) begin
+            rc_pair_cfg_t cfg;
+            at  = (at + step + RC_NODES) % RC_NODES;
+            cfg = cfg_at(at, 0, frame.sent_at);
+            if (touched(at, 0, from, to) || !cfg.enable[out_port^1]) break;
+            if (cfg.addr == frame.src) break;
+            reach[at][0] = 1'b1;
+            if (cfg.mode == MODE_PRP || frame.dst == cfg.addr) break;
+            if (standing(at, from, to) && !entered[at][1]) begin
+              entered[at][1] = 1'b1;
+              todo_node.push_back(at);
+              todo_pair.push_back(1);
+            end
+            if (!cfg.enable[out_port]) break;
+          end
+        end
+      end else begin
+        // Network of two: the other node, over either cable
+        int peer = start ^ 1;
+        rc_pair_cfg_t cfg = cfg_at(peer, 1, frame.sent_at);
+        if (touched(peer, 1, from, to) || !same_kind(first.mode, cfg.mode)) continue;
+        if (!((first.enable[0] && cfg.enable[0]) || (first.enable[1] && cfg.enable[1]))) continue;
+        if (cfg.addr == frame.src) continue;
+        reach[peer][1] = 1'b1;
+        if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(peer, from, to) &&
+            !entered[peer][0]) begin
+          entered[peer][0] = 1'b1;
+          todo_node.push_back(peer);
+          todo_pair.push_back(0);
+        end
+      end
+    end
+  endfunction
+
+  function int expect_at(rc_frame_rec frame, int node, int pair, int kind, realtime from,
+                         realtime to, bit reach[RC_NODES][NUM_PAIRS]);
+    rc_pair_cfg_t cfg = cfg_at(node, pair, frame.sent_at);
     bit source_clean = !touched(frame.node, frame.pair, from, to);
+    bit reached = reach[node][pair];
     if (!takes(frame, node, kind, cfg)) return EXPECT_NONE;
-    if (node == frame.node) begin
+
+    // The host of a standing QuadBox takes a frame once from either ring.
+    if (kind == HOST && standing(node, from, to)) reached = reach[node][0] || reach[node][1];
+    if (node == frame.node && (pair == frame.pair || standing(node, from, to))) begin
       // A host frame never comes back to its own host, and an interlink frame never goes back
       // out of its interlink. The other local copy needs no path.
       if ((kind == HOST) != frame.from_link) return EXPECT_NONE;
       return EXPECT_ONE;
     end
-    if (!source_clean) return EXPECT_ANY;
-    return clean_path(frame, node, from, to) ? EXPECT_ONE : EXPECT_ANY;
+    if (source_clean && reached) return EXPECT_ONE;
+    if (pair != frame.pair && !quadbox_within(from, to)) return EXPECT_NONE;
+    return EXPECT_ANY;
   endfunction
 
   // A frame is in the network from its send time until a little after its last sighting on any
@@ -248,7 +325,11 @@ class rsp_model_reconfig;
       realtime to = window_end(frame);
       bit any_checked = 1'b0;
       bit bridged = quadbox_within(from, to);
+      bit changing = quadbox_changing(from, to);
+      bit reach[RC_NODES][NUM_PAIRS];
+      reach_all(frame, from, to, reach);
       for (int node = 0; node < RC_NODES; node++) begin
+        bit box = standing(node, from, to);
         for (int pair = 0; pair < NUM_PAIRS; pair++) begin
           for (int kind = HOST; kind <= LINK; kind++) begin
             int count = (kind == HOST) ? frame.host_count[node][pair] :
@@ -275,14 +356,18 @@ class rsp_model_reconfig;
                 pair
             );
             int expected;
-            if (pair != frame.pair) begin
-              if (count != 0 && !bridged) begin
+
+            // The host of a standing QuadBox is one destination for both rings.
+            if (box && kind == HOST) begin
+              if (pair == 1) continue;
+              count += frame.host_count[node][1];
+              where = {where, " (QuadBox)"};
+            end
+            if (pair != frame.pair && !bridged) begin
+              if (count != 0) begin
                 stray++;
                 fail($sformatf("%s got %0d copies of a frame of the other pair", where, count),
                      max_report);
-              end else if (count > 1 && !pair_touched) begin
-                duplicated++;
-                fail($sformatf("%s got %0d copies through a QuadBox", where, count), max_report);
               end
               continue;
             end
@@ -306,7 +391,7 @@ class rsp_model_reconfig;
               fail($sformatf("%s got %0d copies", where, count), max_report);
               continue;
             end
-            expected = expect_at(frame, node, kind, from, to);
+            expected = expect_at(frame, node, pair, kind, from, to, reach);
             if (expected == EXPECT_NONE && count != 0) begin
               stray++;
               fail($sformatf("%s got a copy it must not get", where), max_report);
@@ -327,7 +412,7 @@ class rsp_model_reconfig;
         for (int port = 0; port < NUM_GMII; port++) begin
           int count = frame.wire_count[node][port];
           if (count <= 1 || renumbered(node, pair_of(port), from, to)) continue;
-          if (pair_of(port) != frame.pair && bridged) continue;
+          if (pair_of(port) != frame.pair && changing) continue;
           if (port < 4) begin
             duplicated++;
             fail($sformatf(

@@ -5,6 +5,7 @@ localparam realtime RC_GUARD = 1us;  // after a commit is done, before the pair 
 localparam int RC_GROUP_PCT = 85;
 localparam int RC_SAN_PCT = 35;  // share of a RedBox's traffic that comes from its interlink
 localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
+localparam realtime RC_BRIDGE_SETTLE = 5us;
 
 rsp_model_pkg::rsp_model_reconfig rc_model;
 rsp_model_pkg::rc_pair_cfg_t rc_now[4][NUM_PAIRS];
@@ -12,6 +13,7 @@ bit rc_busy[4][NUM_PAIRS];
 semaphore rc_apb_lock[4];
 bit rc_stop;
 bit rc_quadbox;
+bit rc_bridge[4];  // rings joined at the node, or about to be
 int rc_target;
 realtime rc_last_start;  // no change starts after this time, with +reconfig_stop_us
 int rc_started;
@@ -266,6 +268,13 @@ task automatic rc_quadbox_change(int node);
     realtime from;
     realtime to;
     rsp_model_pkg::rc_pair_cfg_t cfgs[2] = '{ring, pair};
+
+    // Lower the offered load before the rings join, so that the frames queued at the old rate
+    // have left when each ring starts to carry the other's.
+    if (give) begin
+      rc_bridge[node] = 1'b1;
+      #(RC_BRIDGE_SETTLE);
+    end
     rc_busy[node][0] = 1'b1;
     rc_busy[node][1] = 1'b1;
     rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from);
@@ -281,6 +290,7 @@ task automatic rc_quadbox_change(int node);
     #(RC_GUARD);
     rc_busy[node][0] = 1'b0;
     rc_busy[node][1] = 1'b0;
+    if (!give) rc_bridge[node] = 1'b0;
     rc_done++;
     if (!rc_kinds.exists("QuadBox")) rc_kinds["QuadBox"] = 0;
     rc_kinds["QuadBox"]++;
@@ -346,10 +356,47 @@ endfunction
 // Share of the line time that a node offers on a pair, counting tag, FCS, preamble and gap. On
 // the ring of four every node's group frames pass every link, and on a ring of two both nodes'
 // do. A PRP pair sends each frame once per LAN.
-// With QuadBox changes on, the joined rings carry each other's frames, so every share is halved.
+localparam real RC_RING_SHARE = 0.26;
+localparam real RC_PAIR_SHARE = 0.48;
+localparam real RC_PRP_SHARE = 0.88;
+localparam real RC_BROKEN_BOOST = 4.0 / 3.0;
+localparam real RC_JOINED_SHARE = 0.95;  // of the joined networks' even split
+
+// Networks joined into the network of a node's pair: the ring of four is network 0, and the
+// networks of two are 1 and 2.
+function automatic int rc_joined_networks(int node, int pair);
+  int count = 1;
+  int network = (pair == 0) ? 0 : 1 + node / 2;
+  bit with_ring = network == 0;
+  for (int other = 0; other < 4; other++) begin
+    if (rc_bridge[other] && 1 + other / 2 == network) with_ring = 1'b1;
+  end
+  if (!with_ring) return 1;
+  for (int other = 0; other < 4; other++) begin
+    if (rc_bridge[other] && (network == 0 || 1 + other / 2 != network)) count++;
+  end
+  return count + (network == 0 ? 0 : 1);
+endfunction
+
+// A ring of four broken by a port out carries on average less than half its whole load, and its
+// busiest link carries three nodes' frames. Its nodes offer a third more, unless a RedBox is on
+// the ring, because a RedBox interlink gets every node's frames whether the ring is broken or not.
+function automatic bit rc_ring_broken_alone();
+  bit broken = 1'b0;
+  for (int node = 0; node < 4; node++) begin
+    if (rc_now[node][0].enable[1:0] != 2'b11) broken = 1'b1;
+    if (rsp_model_pkg::rsp_model_reconfig::is_redbox(rc_now[node][0].mode)) return 1'b0;
+  end
+  return broken;
+endfunction
+
 function automatic real rc_rate(int node, int pair);
-  real share = (pair == 0) ? 0.225 : (rc_now[node][1].mode == MODE_PRP) ? 0.80 : 0.43;
-  return rc_quadbox ? share / 2.0 : share;
+  int networks = rc_joined_networks(node, pair);
+  real share = (pair == 0) ? RC_RING_SHARE : (rc_now[node][1].mode == MODE_PRP) ? RC_PRP_SHARE :
+      RC_PAIR_SHARE;
+  if (networks > 1) return share * RC_JOINED_SHARE / networks;
+  if (pair == 0 && rc_ring_broken_alone()) return share * RC_BROKEN_BOOST;
+  return share;
 endfunction
 
 // A stable RedBox with its interlink in service sends part of its share from the network behind
@@ -380,7 +427,7 @@ task automatic rc_traffic(int node, int pair);
     // A SAN's MAC pads its frames, and a shorter one would be a runt.
     if (from_link && length < MIN_FRAME_BYTES) length = MIN_FRAME_BYTES;
     frame = rc_frame(dst, src, length, id);
-    rc_model.sent(id, node, pair, from_link, dst, $realtime);
+    rc_model.sent(id, node, pair, from_link, dst, src, $realtime);
     if (from_link) rsp_tb_env::phy(node, 4).send(frame);
     else rsp_tb_env::host_tx(node).send(frame.data, 4'(pair));
     line_time = 8ns * ((length < 60 ? 60 : length) + HSR_TAG_BYTES + 4 + 8 + 12);
