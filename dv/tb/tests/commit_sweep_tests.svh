@@ -908,3 +908,103 @@ task automatic test_commit_tx_cut_256();
   tx_sweep(TX_DISABLE_CUT, 252, trials);
   rsp_tb_env::note($sformatf("%0d trials", trials));
 endtask
+
+// COMMIT_TX_WINDOW
+// The second host frame for port 1 is queued long before the first leaves, so the window of the
+// port-disable rule applies as written. The window edges are measured back from the end of the
+// last FCS byte of the frame on the wire.
+localparam realtime TX_WINDOW_SENT = 270ns;  // a later commit never drops the frame behind
+localparam realtime TX_WINDOW_DROPPED = 430ns;  // an earlier one always does
+localparam realtime TX_WINDOW_MARGIN = 60ns;  // swept on either side of the window
+localparam int TX_WINDOW_STEP = 2;  // core cycles between trials
+
+task automatic tx_window(int length, ref int trials);
+  int             wire_bytes = length < MIN_FRAME_BYTES ? MIN_FRAME_BYTES : length;
+  realtime        frame_end = (wire_bytes + FCS_BYTES) * SWEEP_BYTE_TIME;
+  int             first_k = int'($ceil((frame_end - TX_WINDOW_DROPPED - TX_WINDOW_MARGIN) /
+                                       SWEEP_CORE_PERIOD));
+  int             last_k = int'($floor((frame_end - TX_WINDOW_SENT + TX_WINDOW_MARGIN) /
+                                       SWEEP_CORE_PERIOD));
+  realtime        lead;
+  realtime        offset;
+  realtime        latest_drop = -1.0;
+  realtime        earliest_send = -1.0;
+  sweep_outcome_e outcome;
+  int             sent;
+  int             flushed;
+  int             previous_sent = 1;
+  string          map = "";
+
+  // One trial with the commit long after the frame, to find its transmit SFD
+  tx_write_sets(TX_DISABLE_STORED, 1'b0);
+  commit_ports(0, 7'h02);
+  tx_trial(TX_DISABLE_STORED, length, 20_000, 0, 1'b1, outcome, lead, sent, flushed);
+  rsp_tb_env::check(lead > 0, $sformatf("%0d bytes: no transmit SFD found", length));
+  if (lead <= 0) return;
+  tx_write_sets(TX_DISABLE_STORED, 1'b0);
+  commit_ports(0, 7'h02);
+
+  for (int k = first_k; k <= last_k; k += TX_WINDOW_STEP) begin
+    realtime before_end = frame_end - k * SWEEP_CORE_PERIOD;
+    tx_trial(TX_DISABLE_STORED, length, k, lead, 1'b1, outcome, offset, sent, flushed);
+    trials++;
+    rsp_tb_env::check(offset == lead, $sformatf(
+                      "%0d bytes, k %0d: transmit SFD %0.1f ns after the start, %0.1f ns before",
+                      length,
+                      k,
+                      offset,
+                      lead
+                      ));
+
+    // Outside the window the outcome is fixed, inside it either one, never both
+    if (before_end > TX_WINDOW_DROPPED)
+      rsp_tb_env::check(sent == 1 && flushed == 1, $sformatf(
+                        "%0d bytes: commit %0.1f ns before the last byte sent %0d frames, DROP_FLUSH %0d, the frame behind must be dropped",
+                        length,
+                        before_end,
+                        sent,
+                        flushed
+                        ));
+    else if (before_end < TX_WINDOW_SENT)
+      rsp_tb_env::check(sent == 2 && flushed == 0, $sformatf(
+                        "%0d bytes: commit %0.1f ns before the last byte sent %0d frames, DROP_FLUSH %0d, the frame behind must be sent",
+                        length,
+                        before_end,
+                        sent,
+                        flushed
+                        ));
+    rsp_tb_env::check(sent >= previous_sent, $sformatf(
+                      "%0d bytes: %0d frames sent at %0.1f ns before the last byte, %0d at %0.1f ns",
+                      length,
+                      sent,
+                      before_end,
+                      previous_sent,
+                      before_end + TX_WINDOW_STEP * SWEEP_CORE_PERIOD
+                      ));
+    previous_sent = sent;
+    if (sent == 1) latest_drop = before_end;
+    if (sent == 2 && earliest_send < 0.0) earliest_send = before_end;
+    map = {map, $sformatf("%0d", sent)};
+
+    tx_write_sets(TX_DISABLE_STORED, 1'b0);
+    commit_ports(0, 7'h02);
+  end
+  rsp_tb_env::check(latest_drop > 0.0 && earliest_send > 0.0, $sformatf(
+                    "%0d bytes: the sweep found no change of outcome", length));
+  $display("MEASURE commit_tx_window length=%0d drop_until_ns=%0.1f send_from_ns=%0.1f", length,
+           latest_drop, earliest_send);
+  rsp_tb_env::note($sformatf("%0d bytes, frames sent per trial from %0.1f ns before the last byte: %s",
+                             length, frame_end - first_k * SWEEP_CORE_PERIOD, map));
+endtask
+
+task automatic test_commit_tx_window();
+  int trials = 0;
+  bring_up(0);
+  setup_hsr(0);
+  rsp_tb_env::node(0).cycles(1);
+  sweep_phase_origin = $realtime;
+  tx_window(60, trials);
+  tx_window(500, trials);
+  tx_window(1514, trials);
+  rsp_tb_env::note($sformatf("%0d trials", trials));
+endtask
