@@ -5,14 +5,15 @@ localparam realtime LATENCY_LIMIT = 1000ns;
 // Wire time of a maximum-size local frame (1,518 bytes from the host, HSR tag, FCS, preamble, gap).
 localparam realtime LATENCY_LOCAL_FRAME = (1518 + 6 + 4 + 8 + 12) * 8ns;
 
-function automatic void latency_report(string title, realtime limit, int expected[string]);
+function automatic void latency_report(string title, realtime limit, int expected[string],
+                                        rsp_model_pkg::rsp_model_stat stats[string]);
   foreach (expected[kind]) begin
     rsp_model_pkg::rsp_model_stat stat;
-    if (!model_board.latency.exists(kind)) begin
+    if (!stats.exists(kind)) begin
       rsp_tb_log::error($sformatf("%s: no %s frame was measured", title, kind));
       continue;
     end
-    stat = model_board.latency[kind];
+    stat = stats[kind];
     $display("WORST %s %s %0.3f ns at %0d bytes, best %0.3f ns, %0d frames, limit %0.0f ns", title,
              kind, stat.worst / 1ns, stat.worst_bytes, stat.best / 1ns, stat.count, limit / 1ns);
     rsp_tb_env::check(stat.count == expected[kind], $sformatf(
@@ -53,7 +54,7 @@ task automatic latency_sweep(int smallest, int largest, int step, int syncs);
   ring_drain(20us);
   model_board.check_latency = 1'b1;
   ring_check();
-  latency_report("latency", LATENCY_LIMIT, expected);
+  latency_report("latency", LATENCY_LIMIT, expected, model_board.latency);
 endtask
 
 task automatic test_latency_idle();
@@ -102,7 +103,7 @@ task automatic latency_load_run(int ring_frames);
   ring_drain();
   model_board.check_latency = 1'b0;
   ring_check();
-  latency_report("latency_load", LATENCY_LIMIT + LATENCY_LOCAL_FRAME, expected);
+  latency_report("latency_load", LATENCY_LIMIT + LATENCY_LOCAL_FRAME, expected, model_board.latency);
 endtask
 
 task automatic test_latency_load();
@@ -112,3 +113,4 @@ endtask
 task automatic test_latency_load_quick();
   latency_load_run(12);
 endtask
+

@@ -28,6 +28,7 @@
 `include "tests/quadbox_smoke.svh"
 `include "tests/commit_sweep_tests.svh"
 `include "tests/quadbox_tests.svh"
+`include "tests/latency_quadbox_tests.svh"
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
@@ -134,6 +135,8 @@ function automatic bit select_test(string name);
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
     "prp_pair_model": rsp_tb_env::budget = 600_000;
+    "latency_quadbox_idle": rsp_tb_env::budget = 2_000_000;
+    "latency_quadbox_load": rsp_tb_env::budget = 2_000_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -240,6 +243,8 @@ task automatic run_test(string name);
     "reconfig_short": test_reconfig_short();
     "reconfig_run": test_reconfig_run();
     "prp_pair_model": test_prp_pair_model();
+    "latency_quadbox_idle": test_latency_quadbox_idle();
+    "latency_quadbox_load": test_latency_quadbox_load();
     default: ;
   endcase
 endtask
