@@ -54,6 +54,7 @@ class rsp_model_rx;
   bit                    lan;  // LAN of the ingress port, PRP node mode
   bit             [ 6:0] cross_out;  // ports of the other ring of a QuadBox
   bit                    flux;  // met a commit of QuadBox membership
+  bit                    ingress_mark;  // QuadBox: ingress port made provisional at the header
   rsp_pkg::mode_e        mode;  // mode of the set the frame started under
   bit             [47:0] node_addr;
   bit             [ 6:0] granted;  // header-time grants
@@ -849,7 +850,8 @@ class rsp_model_node;
       return;
     end
 
-    // One sequence number per redundant frame, whichever pair sends it.
+    // One sequence number per redundant frame, whichever pair sends it. A QuadBox sends it
+    // into both rings, to the other ring's ports while that pair is a QuadBox pair too.
     for (int side = 0; side < 2; side++) begin
       int port = 2 * pair + side;
       out = frame.copy();
@@ -857,6 +859,19 @@ class rsp_model_node;
       out.insert_hsr_tag(tag_path(port), seq);
       if (enable[port])
         add(port, out, 1'b1, 1'b0, 1'b0, rsp_pkg::HOST_PORT, now, out.ptp_correction());
+    end
+    if (mode[pair] == rsp_pkg::MODE_QUADBOX) begin
+      int other = 1 - pair;
+      bit sure = !quadbox.in_flux(now, now);
+      for (int side = 0; side < 2; side++) begin
+        int port = 2 * other + side;
+        out = frame.copy();
+        out.pad();
+        out.insert_hsr_tag(tag_path(port), seq);
+        if (enable[port] && (quadbox.member(other) || !sure))
+          add(port, out, sure, 1'b0, 1'b0, rsp_pkg::HOST_PORT, now, out.ptp_correction());
+      end
+      register(other, frame.src(), seq, frame.is_ptp(), now);
     end
     if (redbox(pair) && enable[interlink_of(pair)]) begin
       out = frame.copy();

@@ -64,10 +64,10 @@ class rsp_model_quadbox;
     rx.flux = in_flux(rx.hdr_time, rx.end_time) || key_met_flux(rx);
     rx.use_table = 1'b1;
     if (frame.is_ptp()) begin
-      rx.arrival_set = 1'b0;
       rx.deliver_host = node.ptp_to_host;
       rx.held = msg == rsp_pkg::PTP_SYNC && frame.ptp_two_step();
       forward = !sole && msg inside {rsp_pkg::PTP_SYNC, rsp_pkg::PTP_ANNOUNCE};
+      rx.arrival_set = forward;
     end else begin
       rx.arrival_set  = 1'b1;
       rx.deliver_host = sole || frame.is_group();
@@ -84,6 +84,18 @@ class rsp_model_quadbox;
       end
     end
     rx.ring_ct = node.cut_through[pair] && !rx.held && (rx.ring_out >= 0 || rx.cross_out != 0);
+
+    // The ingress port is marked at the header of every frame that goes to a ring port, so that
+    // a copy coming back round the other ring is held for it. A two-step Sync marks it only at
+    // its release.
+    rx.ingress_mark = 1'b0;
+    if (forward && !rx.held && (rx.ring_out >= 0 || rx.cross_out != 0)) begin
+      rsp_model_entry ent = node.entry(rx.key);
+      if (ent.state[rx.port] == rsp_pkg::PST_CLEAR) begin
+        ent.set(rx.port, rsp_pkg::PST_PROV, rx.hdr_time);
+        rx.ingress_mark = 1'b1;
+      end
+    end
     if (rx.ring_ct) begin
       bit [6:0] ports = outputs(rx);
       for (int p = 0; p < rsp_pkg::NUM_RING; p++) if (ports[p]) grant_header(rx, p);
@@ -139,7 +151,7 @@ class rsp_model_quadbox;
       bit hdr_near = to_hdr < node.race_window && to_hdr > -node.race_window;
       bit end_near = to_end < node.race_window && to_end > -node.race_window;
       if (other == rx) continue;
-      if (hdr_near && port < rsp_pkg::NUM_RING && port != other.port) return 1'b1;
+      if (hdr_near && port < rsp_pkg::NUM_RING) return 1'b1;
       if (end_near) return 1'b1;
     end
     return 1'b0;
@@ -154,16 +166,18 @@ class rsp_model_quadbox;
     bit [6:0] counted = rx.cross_out;
     bit sure;
     bit maybe;
+    bit [6:0] marked = rx.granted;
+    if (rx.ingress_mark) marked[rx.port] = 1'b1;
     if (!rx.good) begin
       for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin
-        if (rx.granted[p] && ent.state[p] == rsp_pkg::PST_PROV)
+        if (marked[p] && ent.state[p] == rsp_pkg::PST_PROV)
           ent.set(p, rsp_pkg::PST_ERR, rx.end_time);
       end
       return;
     end
 
     for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin
-      if (rx.granted[p] && ent.state[p] == rsp_pkg::PST_PROV)
+      if (marked[p] && ent.state[p] == rsp_pkg::PST_PROV)
         ent.set(p, rsp_pkg::PST_FIRM, rx.end_time);
     end
     if (rx.arrival_set) ent.set(rx.port, rsp_pkg::PST_FIRM, rx.end_time);

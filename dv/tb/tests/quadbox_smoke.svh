@@ -174,15 +174,16 @@ task automatic test_quadbox_smoke();
   for (int port = 0; port < NUM_GMII; port++) check_sent("own frame", port, '{});
   rsp_tb_env::check(host.packets.size() == 0, "own frame reached the host");
 
-  // Host frame for pair 1: ring 2 only, tagged with the node's first number
+  // Host frame for pair 1: both rings, every copy with the node's first number and the path of
+  // its own port
   clear_all_ports(0);
   host_frame = data_frame(PEER_ADDR, NODE_ADDR, 100);
   source.send(host_frame.data, 4'd1);
   wait_quiet(0);
-  check_sent("host to ring 2", 2, '{tag_bytes(host_frame, 4'h0, 16'd0)});
-  check_sent("host to ring 2", 3, '{tag_bytes(host_frame, 4'h1, 16'd0)});
-  check_sent("host to ring 2", 0, '{});
-  check_sent("host to ring 2", 1, '{});
+  check_sent("host to pair 1", 2, '{tag_bytes(host_frame, 4'h0, 16'd0)});
+  check_sent("host to pair 1", 3, '{tag_bytes(host_frame, 4'h1, 16'd0)});
+  check_sent("host to pair 1", 0, '{tag_bytes(host_frame, 4'h0, 16'd0)});
+  check_sent("host to pair 1", 1, '{tag_bytes(host_frame, 4'h1, 16'd0)});
 
   // Interlinks drop every frame in QuadBox mode
   clear_all_ports(0);

@@ -17,7 +17,6 @@ typedef struct {
   bytes_t bytes;
   bit     hosts[int];
   bit     checked;         // an untouched frame, counted end to end
-  bit     uncounted[int];  // hosts the rules leave without a path
 } qb_sent_t;
 
 qb_topology_e qb_topology;
@@ -113,17 +112,14 @@ endtask
 // TRAFFIC
 
 // Hosts that must get a frame from `sender` to `dst` once, when every box joins the rings.
-function automatic void qb_destinations(int sender, int pair, bit [47:0] dst, ref bit hosts[int]);
+function automatic void qb_destinations(int sender, bit [47:0] dst, ref bit hosts[int]);
   int nodes = qb_node_count();
   hosts.delete();
   for (int node = 0; node < nodes; node++) begin
-    bit reached;
     if (node == sender) continue;
 
-    // A box sends on the ring it chose, and the other box carries the frame on.
-    reached = !qb_is_box(sender) || qb_is_box(node) || qb_ring_of(node) == pair ||
-        qb_boxes.size() > 1;
-    if (reached && (dst[40] || dst == ring_node_addr(node))) hosts[node] = 1'b1;
+    // A box sends its host frames into both rings, whichever pair it names.
+    if (dst[40] || dst == ring_node_addr(node)) hosts[node] = 1'b1;
   end
 endfunction
 
@@ -154,7 +150,7 @@ task automatic qb_send(int sender, bit [47:0] dst, int length, int pair = 0, bit
   item.pair    = pair;
   item.bytes   = frame.data;
   item.checked = checked;
-  qb_destinations(sender, pair, dst, item.hosts);
+  qb_destinations(sender, dst, item.hosts);
   qb_sent.push_back(item);
   model_probe.host_send(sender, frame, pair);
 endtask
@@ -183,7 +179,7 @@ function automatic void qb_check_hosts(string label);
     for (int node = 0; node < nodes; node++) begin
       int count;
       int want;
-      if (node == qb_sent[i].sender || qb_sent[i].uncounted.exists(node)) continue;
+      if (node == qb_sent[i].sender) continue;
       count = review_count_host(node, qb_sent[i].bytes);
       want  = qb_sent[i].hosts.exists(node) ? 1 : 0;
       if (count != want) missing++;
@@ -350,14 +346,13 @@ endtask
 // Nodes 0 and 1 both join the two rings. Traffic crosses both ways, then one link of ring 1 is
 // broken during traffic and mended after a drain.
 task automatic test_quadbox_r4();
-  int first;
   qb_topology = QB_TWO_BOXES;
   if (!qb_ready()) return;
   qb_start(QB_TWO_BOXES);
   qb_traffic(10);
   ring_drain();
 
-  first = qb_sent.size();
+  // Each box sends its host frames into both rings, so the node behind the break gets them too.
   fork
     qb_traffic(10, 60, 1us);
     begin
@@ -370,21 +365,6 @@ task automatic test_quadbox_r4();
   rsp_tb_env::phy(2, 0).cut_link(1'b0);
   rsp_tb_env::phy(0, 1).cut_link(1'b0);
 
-  // A frame of box 1 on ring 2 enters ring 1 only through box 0, whose copy towards node 2
-  // crosses the broken link. Its copy the other way round comes back to box 1, which removes it as
-  // its own. So node 2 has no path to it, and the model decides it port by port instead.
-  for (int i = first; i < qb_sent.size(); i++) begin
-    int count;
-    if (qb_sent[i].sender != 1 || qb_sent[i].pair != 1 || !qb_sent[i].hosts.exists(2)) continue;
-    qb_sent[i].uncounted[2] = 1'b1;
-    count = review_count_host(2, qb_sent[i].bytes);
-    rsp_tb_env::note($sformatf(
-                     "frame %0d of box n%0d on ring 2 reached n2 behind the break %0d times",
-                     i,
-                     qb_sent[i].sender,
-                     count
-                     ));
-  end
   qb_traffic(6);
   ring_drain();
   ring_check();

@@ -29,6 +29,7 @@
 `include "tests/commit_sweep_tests.svh"
 `include "tests/quadbox_tests.svh"
 `include "tests/latency_quadbox_tests.svh"
+`include "tests/quadbox_return_tests.svh"
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
@@ -137,6 +138,9 @@ function automatic bit select_test(string name);
     "prp_pair_model": rsp_tb_env::budget = 600_000;
     "latency_quadbox_idle": rsp_tb_env::budget = 2_000_000;
     "latency_quadbox_load": rsp_tb_env::budget = 2_000_000;
+    "quadbox_return": rsp_tb_env::budget = 300_000;
+    "quadbox_park": rsp_tb_env::budget = 300_000;
+    "quadbox_host_both": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -245,6 +249,9 @@ task automatic run_test(string name);
     "prp_pair_model": test_prp_pair_model();
     "latency_quadbox_idle": test_latency_quadbox_idle();
     "latency_quadbox_load": test_latency_quadbox_load();
+    "quadbox_return": test_quadbox_return();
+    "quadbox_park": test_quadbox_park();
+    "quadbox_host_both": test_quadbox_host_both();
     default: ;
   endcase
 endtask
