@@ -134,6 +134,7 @@ localparam int CNT_STEP_ORPHAN = 23;
 localparam int CNT_STEP_NOSLOT = 24;
 localparam int CNT_SUPERVISION_RX = 25;
 localparam int NUM_COUNTERS = 26;
+localparam int CNT_LINK_TAGGED = 26;  // interlinks only, read on its own
 
 localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
     "RX_GOOD",

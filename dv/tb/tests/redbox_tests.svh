@@ -267,3 +267,74 @@ task automatic test_redbox_smoke();
   check_delta("prp redbox", 5, earlier[5], later[5], CNT_WRONG_LAN, 1);
   check_delta("prp redbox", 2, earlier[2], later[2], CNT_UNIQUE, 2);
 endtask
+
+// REDBOX_LINK_TAGGED
+// An HSR-tagged frame on the interlink of a RedBox pair is dropped, and a good one counts
+// LINK_TAGGED of the interlink. An errored one counts ERRORED alone. The interlink of an HSR node
+// pair and one taken out count nothing.
+function automatic bit [31:0] link_tagged_ctrl(int port, mode_e mode, bit enable);
+  bit [31:0] ctrl = port_ctrl(mode, 1'b1, port == 1 || port == 3);
+  return enable ? ctrl : ctrl & ~CTRL_ENABLE;
+endfunction
+
+task automatic link_tagged_set(int pair, mode_e mode, bit link_enable);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    bit    in_pair = port == 2 * pair || port == 2 * pair + 1 || port == 4 + pair;
+    mode_e port_mode = in_pair ? mode : MODE_HSR;
+    set_port(0, port, link_tagged_ctrl(port, port_mode, port != 4 + pair || link_enable),
+             NODE_ADDR);
+  end
+  commit_ports(0, 7'h7F);
+endtask
+
+task automatic link_tagged_case(string label, int link, int good, int errored, int want_tagged);
+  bit [31:0] tagged_before[NUM_PORTS];
+  bit [31:0] tagged_after [NUM_PORTS];
+  counters_t earlier;
+  counters_t later;
+  for (int port = 0; port < NUM_PORTS; port++)
+    rsp_tb_env::apb(0).read_ok(counter_reg(port, CNT_LINK_TAGGED), tagged_before[port]);
+  read_counters(0, link, earlier);
+  clear_all_ports(0);
+  for (int i = 0; i < good + errored; i++) begin
+    rsp_frame frame = tagged_frame(GROUP_ADDR, SAN_ADDR, $urandom_range(60, 300),
+                                   16'(16'h0700 + i), 4'(i % 2));
+    frame.fcs_bad = i >= good;
+    rsp_tb_env::phy(0, link).send(frame);
+  end
+  wait_quiet(0);
+  for (int port = 0; port < NUM_PORTS; port++)
+    rsp_tb_env::apb(0).read_ok(counter_reg(port, CNT_LINK_TAGGED), tagged_after[port]);
+  read_counters(0, link, later);
+  for (int port = 0; port < NUM_GMII; port++) check_sent(label, port, '{});
+  rsp_tb_env::check(rsp_tb_env::host_rx(0).packets.size() == 0, $sformatf(
+                    "%s: a tagged interlink frame reached the host", label));
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    int want = port == link ? want_tagged : 0;
+    rsp_tb_env::check(tagged_after[port] - tagged_before[port] == want, $sformatf(
+                      "%s: LINK_TAGGED of port %0d moved by %0d, expected %0d",
+                      label,
+                      port,
+                      tagged_after[port] - tagged_before[port],
+                      want
+                      ));
+  end
+  check_delta(label, link, earlier, later, CNT_ERRORED, errored);
+endtask
+
+task automatic test_redbox_link_tagged();
+  bring_up(0);
+
+  link_tagged_set(0, MODE_HSR_SAN, 1'b1);
+  link_tagged_case("HSR-SAN interlink", 4, 3, 1, 3);
+  link_tagged_set(0, MODE_HSR_PRP, 1'b1);
+  link_tagged_case("HSR-PRP interlink", 4, 2, 1, 2);
+  link_tagged_set(1, MODE_HSR_SAN, 1'b1);
+  link_tagged_case("HSR-SAN interlink of pair 1", 5, 2, 0, 2);
+
+  // Interlink taken out, and the interlink of an HSR node pair
+  link_tagged_set(0, MODE_HSR_SAN, 1'b0);
+  link_tagged_case("interlink taken out", 4, 2, 0, 0);
+  link_tagged_set(0, MODE_HSR, 1'b1);
+  link_tagged_case("HSR node interlink", 4, 2, 0, 0);
+endtask

@@ -141,6 +141,7 @@ function automatic bit select_test(string name);
     "quadbox_return": rsp_tb_env::budget = 300_000;
     "quadbox_park": rsp_tb_env::budget = 300_000;
     "quadbox_host_both": rsp_tb_env::budget = 200_000;
+    "redbox_link_tagged": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -252,6 +253,7 @@ task automatic run_test(string name);
     "quadbox_return": test_quadbox_return();
     "quadbox_park": test_quadbox_park();
     "quadbox_host_both": test_quadbox_host_both();
+    "redbox_link_tagged": test_redbox_link_tagged();
     default: ;
   endcase
 endtask
