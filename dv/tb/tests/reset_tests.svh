@@ -536,20 +536,107 @@ task automatic test_reset_tx();
                     ring_b.received[$].fcs_ok,
                     "first frame after the transmit reset was not sent whole");
   sent_count = delta(earlier, later, CNT_TX_FRAMES);
-  rsp_tb_env::check(sent_count == whole || sent_count == whole + cut,
+  rsp_tb_env::check(sent_count == whole,
                     $sformatf("TX_FRAMES of port 1 moved by %0d with %0d whole frames sent",
                               sent_count, whole));
   rsp_tb_env::check(delta(earlier, later, CNT_TX_UNDERRUN) == 0,
                     "transmit reset counted as underrun");
 
-  // Host frames 400 bytes and longer leave no whole frame in the port FIFO behind the cut one,
-  // so every frame neither sent whole nor cut was taken from the queue during the reset.
+  // The reset falls 60 bytes into a frame, so no frame ended just before it. Every frame handed
+  // to port 1 and not sent whole counts TX_RESET_DROP: the cut one, any in the transmit FIFO and
+  // those taken from the queue during the reset.
   rsp_tb_env::check(to_b.size() - whole - cut > 0, "no frame was queued during the reset");
-  check_delta("transmit reset", 1, earlier, later, CNT_TX_RESET_DROP, to_b.size() - whole - cut);
+  check_delta("transmit reset", 1, earlier, later, CNT_TX_RESET_DROP, to_b.size() - whole);
 
   // Receive side and host path untouched
   rsp_tb_env::check(host.packets.size() == to_host.size(), $sformatf("host got %0d of %0d frames",
                                                                      host.packets.size(),
                                                                      to_host.size()));
   void'(check_host_frames("transmit reset", host.packets, to_host));
+endtask
+
+// RESET_TX_COUNT
+// Short host frames for port 1 alone keep whole frames in its transmit FIFO, and the transmit
+// reset falls at a random point of the stream. Every frame counts once, in TX_FRAMES when it left
+// whole or in TX_RESET_DROP. A frame whose FCS ended less than 100 ns before the reset may be in
+// either.
+localparam realtime RESET_TX_EITHER = 100ns;
+
+task automatic reset_tx_trial(int trial, int frames, int shortest, int longest);
+  rsp_node        sw = rsp_tb_env::node(0);
+  rsp_axis_source source = rsp_tb_env::host_tx(0);
+  rsp_gmii_phy    ring_b = rsp_tb_env::phy(0, 1);
+  counters_t      earlier;
+  counters_t      later;
+  bytes_t         sent[$];
+  int             whole = 0;
+  int             cut = 0;
+  int             either = 0;
+  int             index = 0;
+  int unsigned    counted;
+  int unsigned    dropped;
+  realtime        reset_at;
+
+  read_counters(0, 1, earlier);
+  ring_b.clear();
+  for (int i = 0; i < frames; i++) begin
+    bytes_t bytes = data_frame(GROUP_ADDR, HOST_ADDR, $urandom_range(longest, shortest)).data;
+    source.send(bytes, 4'd9);
+    sent.push_back(bytes);
+  end
+  wait_mid_transmit(1, 1);
+  #($urandom_range(3000) * 1ns);
+
+  // The reset falls at the next transmit clock edge, within 8 ns
+  reset_at = $realtime;
+  sw.reset_tx(1, 40);
+  source.wait_idle(400_000);
+  wait_quiet(0);
+  read_counters(0, 1, later);
+
+  // Whole frames in host order, with the frames lost at the reset left out
+  foreach (ring_b.received[i]) begin
+    rsp_frame frame = ring_b.received[i];
+    realtime  fcs_end = frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns;
+    if (!frame.fcs_ok) begin
+      cut++;
+      continue;
+    end
+    while (index < sent.size() && padded(sent[index]) != frame.data) index++;
+    rsp_tb_env::check(index < sent.size(), $sformatf(
+                      "trial %0d: port 1 frame %0d is no host frame whole, or out of order", trial, i
+                      ));
+    index++;
+    whole++;
+    if (fcs_end < reset_at + 8ns && fcs_end > reset_at - RESET_TX_EITHER) either++;
+  end
+  counted = delta(earlier, later, CNT_TX_FRAMES);
+  dropped = delta(earlier, later, CNT_TX_RESET_DROP);
+  rsp_tb_env::note($sformatf(
+                   "trial %0d: %0d frames, %0d whole, %0d cut, TX_FRAMES %0d, TX_RESET_DROP %0d",
+                   trial, frames, whole, cut, counted, dropped));
+  rsp_tb_env::check(cut <= 1, $sformatf("trial %0d: port 1 sent %0d cut frames", trial, cut));
+  rsp_tb_env::check(counted <= whole && counted + either >= whole, $sformatf(
+                    "trial %0d: TX_FRAMES moved by %0d with %0d whole frames, %0d of them ended just before the reset",
+                    trial,
+                    counted,
+                    whole,
+                    either
+                    ));
+  rsp_tb_env::check(counted + dropped == frames, $sformatf(
+                    "trial %0d: TX_FRAMES %0d and TX_RESET_DROP %0d for %0d frames handed to port 1",
+                    trial,
+                    counted,
+                    dropped,
+                    frames
+                    ));
+  rsp_tb_env::check(delta(earlier, later, CNT_TX_UNDERRUN) == 0, $sformatf(
+                    "trial %0d: transmit reset counted as underrun", trial));
+endtask
+
+task automatic test_reset_tx_count();
+  bring_up(0);
+  setup_hsr(0);
+  for (int trial = 0; trial < 12; trial++) reset_tx_trial(trial, 12, 60, 160);
+  for (int trial = 12; trial < 16; trial++) reset_tx_trial(trial, 6, 60, 1500);
 endtask
