@@ -357,8 +357,8 @@ endfunction
 // the ring of four every node's group frames pass every link, and on a ring of two both nodes'
 // do. A PRP pair sends each frame once per LAN.
 localparam real RC_RING_SHARE = 0.26;
-localparam real RC_PAIR_SHARE = 0.48;
-localparam real RC_PRP_SHARE = 0.88;
+localparam real RC_PAIR_SHARE = 0.50;
+localparam real RC_PRP_SHARE = 0.90;
 localparam real RC_BROKEN_BOOST = 4.0 / 3.0;
 localparam real RC_JOINED_SHARE = 0.95;  // of the joined networks' even split
 
@@ -589,9 +589,9 @@ task automatic rc_run(int changes);
       rc_model.duplicated, rc_model.stray, rc_model.loose, rc_model.touched_twice, rc_mid_frame,
       drops, flushed);
   $display(
-      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f time_us=%0.1f",
+      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f all_mean=%0.3f time_us=%0.1f",
       load[0][0], load[0][1], load[0][2], load[1][0], load[1][1], load[1][2],
-      (traffic_to - traffic_from) / 1us);
+      (load[0][1] + load[1][1]) / 2.0, (traffic_to - traffic_from) / 1us);
 
   // A run cut short by +reconfig_stop_us reports the changes it ran.
   rsp_tb_env::check(rc_done == rc_target || stop_us > 0, $sformatf(
