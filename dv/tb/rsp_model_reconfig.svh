@@ -227,7 +227,7 @@ class rsp_model_reconfig;
     int todo_node[$];
     int todo_pair[$];
     foreach (reach[node, pair]) begin
-      reach[node][pair] = 1'b0;
+      reach[node][pair]   = 1'b0;
       entered[node][pair] = 1'b0;
     end
     entered[frame.node][frame.pair] = 1'b1;
@@ -274,8 +274,9 @@ class rsp_model_reconfig;
         if (!((first.enable[0] && cfg.enable[0]) || (first.enable[1] && cfg.enable[1]))) continue;
         if (cfg.addr == frame.src) continue;
         reach[peer][1] = 1'b1;
-        if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(peer, from, to) &&
-            !entered[peer][0]) begin
+        if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(
+                peer, from, to
+            ) && !entered[peer][0]) begin
           entered[peer][0] = 1'b1;
           todo_node.push_back(peer);
           todo_pair.push_back(0);

@@ -919,21 +919,19 @@ localparam realtime TX_WINDOW_MARGIN = 60ns;  // swept on either side of the win
 localparam int TX_WINDOW_STEP = 2;  // core cycles between trials
 
 task automatic tx_window(int length, ref int trials);
-  int             wire_bytes = length < MIN_FRAME_BYTES ? MIN_FRAME_BYTES : length;
-  realtime        frame_end = (wire_bytes + FCS_BYTES) * SWEEP_BYTE_TIME;
-  int             first_k = int'($ceil((frame_end - TX_WINDOW_DROPPED - TX_WINDOW_MARGIN) /
-                                       SWEEP_CORE_PERIOD));
-  int             last_k = int'($floor((frame_end - TX_WINDOW_SENT + TX_WINDOW_MARGIN) /
-                                       SWEEP_CORE_PERIOD));
-  realtime        lead;
-  realtime        offset;
-  realtime        latest_drop = -1.0;
-  realtime        earliest_send = -1.0;
+  int wire_bytes = length < MIN_FRAME_BYTES ? MIN_FRAME_BYTES : length;
+  realtime frame_end = (wire_bytes + FCS_BYTES) * SWEEP_BYTE_TIME;
+  int first_k = int'($ceil((frame_end - TX_WINDOW_DROPPED - TX_WINDOW_MARGIN) / SWEEP_CORE_PERIOD));
+  int last_k = int'($floor((frame_end - TX_WINDOW_SENT + TX_WINDOW_MARGIN) / SWEEP_CORE_PERIOD));
+  realtime lead;
+  realtime offset;
+  realtime latest_drop = -1.0;
+  realtime earliest_send = -1.0;
   sweep_outcome_e outcome;
-  int             sent;
-  int             flushed;
-  int             previous_sent = 1;
-  string          map = "";
+  int sent;
+  int flushed;
+  int previous_sent = 1;
+  string map = "";
 
   // One trial with the commit long after the frame, to find its transmit SFD
   tx_write_sets(TX_DISABLE_STORED, 1'b0);
@@ -993,8 +991,12 @@ task automatic tx_window(int length, ref int trials);
                     "%0d bytes: the sweep found no change of outcome", length));
   $display("MEASURE commit_tx_window length=%0d drop_until_ns=%0.1f send_from_ns=%0.1f", length,
            latest_drop, earliest_send);
-  rsp_tb_env::note($sformatf("%0d bytes, frames sent per trial from %0.1f ns before the last byte: %s",
-                             length, frame_end - first_k * SWEEP_CORE_PERIOD, map));
+  rsp_tb_env::note($sformatf(
+                   "%0d bytes, frames sent per trial from %0.1f ns before the last byte: %s",
+                   length,
+                   frame_end - first_k * SWEEP_CORE_PERIOD,
+                   map
+                   ));
 endtask
 
 task automatic test_commit_tx_window();

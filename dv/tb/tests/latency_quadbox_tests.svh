@@ -20,10 +20,12 @@ task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, int next[NU
   rsp_gmii_phy in_phy = rsp_tb_env::phy(0, from);
   int          first_in = in_phy.delivered.size();
   realtime     give_up = $realtime + 100us;
-  bit          found[NUM_RING];
+  bit          found                              [NUM_RING];
   in_phy.send(frame);
   foreach (found[port]) found[port] = port == from;
-  while ((found != '{1'b1, 1'b1, 1'b1, 1'b1}) && $realtime < give_up) begin
+  while ((found !=
+  '{1'b1, 1'b1, 1'b1, 1'b1}
+  ) && $realtime < give_up) begin
     #100ns;
     for (int port = 0; port < NUM_RING; port++) begin
       rsp_gmii_phy out_phy = rsp_tb_env::phy(0, port);
@@ -35,9 +37,9 @@ task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, int next[NU
         if (sync && masked.size() == frame.data.size()) begin
           for (int b = 0; b < 8; b++) masked[QUADBOX_PTP_AT+8+b] = frame.data[QUADBOX_PTP_AT+8+b];
         end
-        rsp_tb_env::check(copy.fcs_ok && masked == frame.data, $sformatf(
-                          "port %0d to port %0d: copy differs: %s", from, port,
-                          diff_text(masked, frame.data)));
+        rsp_tb_env::check(
+            copy.fcs_ok && masked == frame.data, $sformatf(
+            "port %0d to port %0d: copy differs: %s", from, port, diff_text(masked, frame.data)));
         found[port] = 1'b1;
         if (in_phy.delivered.size() > first_in) begin
           string kind = latency_qb_kind(from, port, sync);
@@ -50,8 +52,9 @@ task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, int next[NU
   end
   for (int port = 0; port < NUM_RING; port++) begin
     if (port == from) continue;
-    rsp_tb_env::check(found[port], $sformatf("port %0d to port %0d: no copy of a %0d-byte frame",
-                                             from, port, frame.len() + FCS_BYTES));
+    rsp_tb_env::check(
+        found[port], $sformatf(
+        "port %0d to port %0d: no copy of a %0d-byte frame", from, port, frame.len() + FCS_BYTES));
     expected[latency_qb_kind(from, port, sync)]++;
   end
 endtask
@@ -59,9 +62,9 @@ endtask
 // Sizes from 64 to 1,522 bytes with FCS into both rings on an idle QuadBox, VLAN-tagged into
 // ring 2, then one-step Syncs into each ring.
 task automatic latency_quadbox_sweep(int step, int syncs);
-  rsp_model_pkg::rsp_model_stat stats[string];
+  rsp_model_pkg::rsp_model_stat stats   [string];
   int                           expected[string];
-  int                           next[NUM_RING] = '{0, 0, 0, 0};
+  int                           next    [NUM_RING] = '{0, 0, 0, 0};
   int                           seq = 0;
   bring_up(0);
   set_quadbox(0);
@@ -72,9 +75,10 @@ task automatic latency_quadbox_sweep(int step, int syncs);
   expected["sync_other_ring"] = 0;
   for (int bytes = 64; bytes <= 1522; bytes += step) begin
     for (int ring = 0; ring < 2; ring++) begin
-      int       from = 2 * ring + (bytes / step) % 2;
-      rsp_frame frame = rsp_frame::build(LATENCY_QB_DST, LATENCY_QB_SRC, TEST_TYPE,
-                                         bytes - FCS_BYTES - HSR_TAG_BYTES - 4 * ring);
+      int from = 2 * ring + (bytes / step) % 2;
+      rsp_frame frame = rsp_frame::build(
+          LATENCY_QB_DST, LATENCY_QB_SRC, TEST_TYPE, bytes - FCS_BYTES - HSR_TAG_BYTES - 4 * ring
+      );
       if (ring == 1) frame.insert16(12, 16'h8100);
       if (ring == 1) frame.insert16(14, 16'h6005);
       frame.add_hsr_tag(4'(from % 2), 16'(seq++));
@@ -82,9 +86,10 @@ task automatic latency_quadbox_sweep(int step, int syncs);
     end
   end
   for (int i = 0; i < syncs; i++) begin
-    int       from = (i % 4);
-    rsp_frame sync = quadbox_ptp(4'h0, 1'b0, 16'(i), 64'h0000_0001_0000_0000, 80'(i) << 32,
-                                 4'(from % 2));
+    int from = (i % 4);
+    rsp_frame sync = quadbox_ptp(
+        4'h0, 1'b0, 16'(i), 64'h0000_0001_0000_0000, 80'(i) << 32, 4'(from % 2)
+    );
     latency_qb_frame(from, sync, 1'b1, next, stats, expected);
   end
   latency_report("latency_quadbox", LATENCY_LIMIT, expected, stats);
@@ -97,9 +102,9 @@ endtask
 // Ring frames of both rings cross a QuadBox whose host floods both pairs with maximum-size
 // frames. Each copy may wait for the local frame already on the wire, and no longer.
 task automatic latency_quadbox_load_run(int ring_frames);
-  rsp_model_pkg::rsp_model_stat stats[string];
-  int                           expected[string];
-  int                           next[NUM_RING] = '{0, 0, 0, 0};
+  rsp_model_pkg::rsp_model_stat stats                           [string];
+  int                           expected                        [string];
+  int                           next                            [NUM_RING] = '{0, 0, 0, 0};
   int                           local_sent = 0;
   rsp_axis_source               source = rsp_tb_env::host_tx(0);
   bring_up(0);
@@ -110,12 +115,13 @@ task automatic latency_quadbox_load_run(int ring_frames);
     source.send(data_frame(PEER_ADDR, NODE_ADDR, 1518).data, 4'(i % 2));
   end
   #5us;
-  expected["same_ring"] = 0;
+  expected["same_ring"]  = 0;
   expected["other_ring"] = 0;
   for (int i = 0; i < ring_frames; i++) begin
-    int       from = $urandom_range(NUM_RING - 1);
-    rsp_frame frame = tagged_frame(LATENCY_QB_DST, LATENCY_QB_SRC, $urandom_range(1518, 60),
-                                   16'(i), 4'(from % 2));
+    int from = $urandom_range(NUM_RING - 1);
+    rsp_frame frame = tagged_frame(
+        LATENCY_QB_DST, LATENCY_QB_SRC, $urandom_range(1518, 60), 16'(i), 4'(from % 2)
+    );
     latency_qb_frame(from, frame, 1'b0, next, stats, expected);
     #($urandom_range(13_000) * 1ns);
   end

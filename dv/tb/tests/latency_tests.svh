@@ -6,7 +6,7 @@ localparam realtime LATENCY_LIMIT = 1000ns;
 localparam realtime LATENCY_LOCAL_FRAME = (1518 + 6 + 4 + 8 + 12) * 8ns;
 
 function automatic void latency_report(string title, realtime limit, int expected[string],
-                                        rsp_model_pkg::rsp_model_stat stats[string]);
+                                       rsp_model_pkg::rsp_model_stat stats[string]);
   foreach (expected[kind]) begin
     rsp_model_pkg::rsp_model_stat stat;
     if (!stats.exists(kind)) begin
@@ -103,7 +103,8 @@ task automatic latency_load_run(int ring_frames);
   ring_drain();
   model_board.check_latency = 1'b0;
   ring_check();
-  latency_report("latency_load", LATENCY_LIMIT + LATENCY_LOCAL_FRAME, expected, model_board.latency);
+  latency_report("latency_load", LATENCY_LIMIT + LATENCY_LOCAL_FRAME, expected,
+                 model_board.latency);
 endtask
 
 task automatic test_latency_load();

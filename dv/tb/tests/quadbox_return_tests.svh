@@ -16,7 +16,7 @@ endtask
 // order and the number of errored ones
 function automatic void qb_check_port(string label, int port, bytes_t good[$], int errored);
   rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
-  bytes_t      seen[$];
+  bytes_t      seen                           [$];
   int          bad = 0;
   foreach (phy.received[i]) begin
     if (phy.received[i].fcs_ok) seen.push_back(phy.received[i].data);
@@ -33,9 +33,9 @@ function automatic void qb_check_port(string label, int port, bytes_t good[$], i
                     ));
   foreach (good[i]) begin
     if (i < seen.size())
-      rsp_tb_env::check(seen[i] == good[i], $sformatf(
-                        "%s: port %0d good frame %0d: %s", label, port, i, diff_text(seen[i], good[i])
-                        ));
+      rsp_tb_env::check(
+          seen[i] == good[i], $sformatf(
+          "%s: port %0d good frame %0d: %s", label, port, i, diff_text(seen[i], good[i])));
   end
 endfunction
 
@@ -47,7 +47,8 @@ function automatic void qb_check_host(string label, bytes_t good[$]);
   foreach (good[i]) begin
     if (i < host.packets.size())
       rsp_tb_env::check(host.packets[i].data == good[i], $sformatf(
-                        "%s: host frame %0d: %s", label, i, diff_text(host.packets[i].data, good[i])));
+                        "%s: host frame %0d: %s", label, i, diff_text(host.packets[i].data, good[i])
+                        ));
   end
 endfunction
 
@@ -62,25 +63,29 @@ task automatic qb_return_overlap(rsp_frame first, rsp_frame second);
   ring_d.send(second);
   wait_quiet(0);
   first_end = ring_a.delivered[0].sfd_time + (first.len() + FCS_BYTES) * 8ns;
-  rsp_tb_env::check(ring_a.delivered.size() == 1 && ring_d.delivered.size() == 1 &&
-                    ring_d.delivered[0].sfd_time < first_end, $sformatf(
-                    "the copy back round ring 2 did not start while the first was received (SFD %0.1f ns, first ends %0.1f ns)",
-                    ring_d.delivered.size() ? ring_d.delivered[0].sfd_time : 0.0,
-                    first_end
-                    ));
+  rsp_tb_env::check(
+      ring_a.delivered.size() == 1 && ring_d.delivered.size() == 1 &&
+                    ring_d.delivered[0].sfd_time < first_end,
+      $sformatf(
+      "the copy back round ring 2 did not start while the first was received (SFD %0.1f ns, first ends %0.1f ns)",
+      ring_d.delivered.size() ? ring_d.delivered[0].sfd_time : 0.0,
+      first_end
+      ));
 endtask
 
 // A PTP frame into port 0, then the copy that left port 2 into port 3 once the first has left
-task automatic qb_return_ptp(string label, rsp_frame frame);
+task automatic qb_return_ptp(string label, rsp_frame frame, rsp_frame follow_up = null);
   rsp_gmii_phy ring_c = rsp_tb_env::phy(0, 2);
   rsp_frame    back;
   clear_all_ports(0);
   rsp_tb_env::phy(0, 0).send(frame);
+  if (follow_up != null) rsp_tb_env::phy(0, 0).send(follow_up);
   wait_quiet(0);
   for (int port = 1; port < NUM_RING; port++) begin
     rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
     rsp_tb_env::check(phy.received.size() == 1 && phy.received[0].fcs_ok, $sformatf(
-                      "%s: port %0d sent %0d frames, expected 1", label, port, phy.received.size()));
+                      "%s: port %0d sent %0d frames, expected 1", label, port, phy.received.size()
+                      ));
   end
   check_sent(label, 0, '{});
   if (ring_c.received.size() == 0) return;
@@ -96,6 +101,7 @@ task automatic test_quadbox_return();
   rsp_frame                      frame;
   rsp_frame                      corrupt;
   rsp_frame                      sync;
+  rsp_frame                      follow_up;
   rsp_model_pkg::rsp_model_frame announce;
   rsp_frame                      announce_tagged = new();
   counters_t                     earlier;
@@ -133,12 +139,21 @@ task automatic test_quadbox_return();
                      4'h0);
   qb_return_ptp("one-step Sync", sync);
   announce = rsp_model_pkg::model_make_announce(
-      PEER_ADDR, 16'h0021, rsp_model_pkg::model_dataset(8'd100, {
-                                                         PEER_ADDR[47:24], 16'hFFFE, PEER_ADDR[23:0]
-                                                         }));
+      PEER_ADDR,
+      16'h0021,
+      rsp_model_pkg::model_dataset(
+          8'd100, {PEER_ADDR[47:24], 16'hFFFE, PEER_ADDR[23:0]})
+  );
   announce.insert_hsr_tag(4'h0, 16'h0021);
   announce_tagged.data = announce.data;
   qb_return_ptp("Announce", announce_tagged);
+
+  // A two-step Sync marks its port at its release, and its one-step copies stay out of ring 1
+  // when they come back round ring 2.
+  sync = quadbox_ptp(4'h0, 1'b1, 16'h0023, 64'h0000_0000_0100_0000, '0, 4'h0);
+  follow_up = quadbox_ptp(4'h8, 1'b0, 16'h0023, 64'h0000_0000_0200_0000,
+                          80'h0000_6000_0003_0000_0000, 4'h0);
+  qb_return_ptp("two-step Sync", sync, follow_up);
 
   for (int port = 0; port < NUM_RING; port++) begin
     longint drops;
@@ -154,13 +169,15 @@ endtask
 // its ports keep it and the waiting ones are dropped. When it ends errored, only its own ingress
 // port is still open, and exactly one short copy goes there. The host gets the first good end.
 task automatic qb_park_trial(int long_port, bit long_good, int trial);
-  string    label = $sformatf("long copy on port %0d, %s", long_port, long_good ? "good" : "errored");
-  rsp_frame long_copy = tagged_frame(GROUP_ADDR, PEER_ADDR, QB_PARK_BYTES, 16'(16'h0200 + trial),
-                                     4'(long_port % 2));
-  rsp_frame short_copy = tagged_frame(GROUP_ADDR, PEER_ADDR, QB_PARK_SHORT, 16'(16'h0200 + trial),
-                                      4'h1);
-  realtime  long_end;
-  int       order = 0;
+  string label = $sformatf("long copy on port %0d, %s", long_port, long_good ? "good" : "errored");
+  rsp_frame long_copy = tagged_frame(
+      GROUP_ADDR, PEER_ADDR, QB_PARK_BYTES, 16'(16'h0200 + trial), 4'(long_port % 2)
+  );
+  rsp_frame short_copy = tagged_frame(
+      GROUP_ADDR, PEER_ADDR, QB_PARK_SHORT, 16'(16'h0200 + trial), 4'h1
+  );
+  rsp_gmii_phy long_phy;
+  realtime long_end;
   clear_all_ports(0);
   long_copy.fcs_bad = !long_good;
   rsp_tb_env::phy(0, long_port).send(long_copy);
@@ -172,14 +189,15 @@ task automatic qb_park_trial(int long_port, bit long_good, int trial);
   wait_quiet(0);
 
   // Every short copy must have ended before the long one
-  long_end = rsp_tb_env::phy(0, long_port).delivered[0].sfd_time +
-      (long_copy.len() + FCS_BYTES) * 8ns;
+  long_phy = rsp_tb_env::phy(0, long_port);
+  long_end = long_phy.delivered[0].sfd_time + (long_copy.len() + FCS_BYTES) * 8ns;
   for (int port = 0; port < NUM_RING; port++) begin
     rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
     if (port == long_port) continue;
-    rsp_tb_env::check(phy.delivered.size() == 1 && phy.delivered[0].sfd_time +
-                      (short_copy.len() + FCS_BYTES) * 8ns < long_end, $sformatf(
-                      "%s: the short copy on port %0d did not end before the long one", label, port));
+    rsp_tb_env::check(
+        phy.delivered.size() == 1 && phy.delivered[0].sfd_time +
+                      (short_copy.len() + FCS_BYTES) * 8ns < long_end,
+        $sformatf("%s: the short copy on port %0d did not end before the long one", label, port));
   end
 
   for (int port = 0; port < NUM_RING; port++) begin
@@ -208,9 +226,9 @@ endtask
 // of each port. A port taken out is skipped, and one whose pair is not a QuadBox pair is never
 // sent a frame of the other pair.
 task automatic test_quadbox_host_both();
-  rsp_axis_source source = rsp_tb_env::host_tx(0);
-  rsp_frame       frame;
-  bit [15:0]      seq = 0;
+  rsp_axis_source        source = rsp_tb_env::host_tx(0);
+  rsp_frame              frame;
+  bit             [15:0] seq = 0;
   qb_return_setup();
 
   for (int pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -219,7 +237,7 @@ task automatic test_quadbox_host_both();
     source.send(frame.data, 4'(pair));
     wait_quiet(0);
     for (int port = 0; port < NUM_RING; port++)
-      check_sent($sformatf("host to pair %0d", pair), port, '{tag_bytes(frame, 4'(port % 2), seq)});
+    check_sent($sformatf("host to pair %0d", pair), port, '{tag_bytes(frame, 4'(port % 2), seq)});
     seq++;
   end
 
@@ -246,8 +264,8 @@ task automatic test_quadbox_host_both();
     source.send(frame.data, 4'(pair));
     wait_quiet(0);
     for (int port = 0; port < NUM_RING; port++)
-      check_sent($sformatf("pair 1 HSR node, host to pair %0d", pair), port,
-                 port / 2 == pair ? '{tag_bytes(frame, 4'(port % 2), seq)} : '{});
+    check_sent($sformatf("pair 1 HSR node, host to pair %0d", pair), port, port / 2 == pair ?
+               '{tag_bytes(frame, 4'(port % 2), seq)} : '{});
     seq++;
   end
 endtask

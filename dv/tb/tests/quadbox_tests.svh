@@ -16,7 +16,7 @@ typedef struct {
   int     pair;
   bytes_t bytes;
   bit     hosts[int];
-  bit     checked;         // an untouched frame, counted end to end
+  bit     checked;     // an untouched frame, counted end to end
 } qb_sent_t;
 
 qb_topology_e qb_topology;

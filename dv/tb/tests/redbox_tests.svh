@@ -289,7 +289,7 @@ endtask
 
 task automatic link_tagged_case(string label, int link, int good, int errored, int want_tagged);
   bit [31:0] tagged_before[NUM_PORTS];
-  bit [31:0] tagged_after [NUM_PORTS];
+  bit [31:0] tagged_after[NUM_PORTS];
   counters_t earlier;
   counters_t later;
   for (int port = 0; port < NUM_PORTS; port++)
@@ -297,8 +297,9 @@ task automatic link_tagged_case(string label, int link, int good, int errored, i
   read_counters(0, link, earlier);
   clear_all_ports(0);
   for (int i = 0; i < good + errored; i++) begin
-    rsp_frame frame = tagged_frame(GROUP_ADDR, SAN_ADDR, $urandom_range(60, 300),
-                                   16'(16'h0700 + i), 4'(i % 2));
+    rsp_frame frame = tagged_frame(
+        GROUP_ADDR, SAN_ADDR, $urandom_range(60, 300), 16'(16'h0700 + i), 4'(i % 2)
+    );
     frame.fcs_bad = i >= good;
     rsp_tb_env::phy(0, link).send(frame);
   end

@@ -568,7 +568,7 @@ task automatic reset_tx_trial(int trial, int frames, int shortest, int longest);
   rsp_gmii_phy    ring_b = rsp_tb_env::phy(0, 1);
   counters_t      earlier;
   counters_t      later;
-  bytes_t         sent[$];
+  bytes_t         sent                            [$];
   int             whole = 0;
   int             cut = 0;
   int             either = 0;
@@ -603,9 +603,9 @@ task automatic reset_tx_trial(int trial, int frames, int shortest, int longest);
       continue;
     end
     while (index < sent.size() && padded(sent[index]) != frame.data) index++;
-    rsp_tb_env::check(index < sent.size(), $sformatf(
-                      "trial %0d: port 1 frame %0d is no host frame whole, or out of order", trial, i
-                      ));
+    rsp_tb_env::check(
+        index < sent.size(), $sformatf(
+        "trial %0d: port 1 frame %0d is no host frame whole, or out of order", trial, i));
     index++;
     whole++;
     if (fcs_end < reset_at + 8ns && fcs_end > reset_at - RESET_TX_EITHER) either++;
@@ -614,7 +614,13 @@ task automatic reset_tx_trial(int trial, int frames, int shortest, int longest);
   dropped = delta(earlier, later, CNT_TX_RESET_DROP);
   rsp_tb_env::note($sformatf(
                    "trial %0d: %0d frames, %0d whole, %0d cut, TX_FRAMES %0d, TX_RESET_DROP %0d",
-                   trial, frames, whole, cut, counted, dropped));
+                   trial,
+                   frames,
+                   whole,
+                   cut,
+                   counted,
+                   dropped
+                   ));
   rsp_tb_env::check(cut <= 1, $sformatf("trial %0d: port 1 sent %0d cut frames", trial, cut));
   rsp_tb_env::check(counted <= whole && counted + either >= whole, $sformatf(
                     "trial %0d: TX_FRAMES moved by %0d with %0d whole frames, %0d of them ended just before the reset",
