@@ -140,12 +140,25 @@ class rsp_model_reconfig;
     return 1'b0;
   endfunction
 
-  // A QuadBox joins both pairs of its node, so its frames may show up on the other pair.
-  function bit quadbox_within(realtime from, realtime to);
-    for (int node = 0; node < RC_NODES; node++) begin
-      if (joined(node, from, to)) return 1'b1;
+  // Network of a node's pair: the ring of four is 0, and the networks of two are 1 and 2.
+  static function int network_of(int node, int pair);
+    return (pair == 0) ? 0 : 1 + node / 2;
+  endfunction
+
+  // Networks that a frame of `network` can reach through QuadBoxes joined within the window. A
+  // QuadBox joins both pairs of its node, so frames may show up on the other pair.
+  function bit [2:0] reachable_networks(int network, realtime from, realtime to);
+    bit [2:0] nets = 3'(1 << network);
+    repeat (2) begin
+      for (int node = 0; node < RC_NODES; node++) begin
+        int other = network_of(node, 1);
+        if (joined(node, from, to) && (nets[0] || nets[other])) begin
+          nets[0] = 1'b1;
+          nets[other] = 1'b1;
+        end
+      end
     end
-    return 1'b0;
+    return nets;
   endfunction
 
   // A QuadBox joined or parted within the window
@@ -301,7 +314,8 @@ class rsp_model_reconfig;
       return EXPECT_ONE;
     end
     if (source_clean && reached) return EXPECT_ONE;
-    if (pair != frame.pair && !quadbox_within(from, to)) return EXPECT_NONE;
+    if (!reachable_networks(network_of(frame.node, frame.pair), from, to) [network_of(node, pair)])
+      return EXPECT_NONE;
     return EXPECT_ANY;
   endfunction
 
@@ -325,7 +339,7 @@ class rsp_model_reconfig;
       realtime from = frame.sent_at;
       realtime to = window_end(frame);
       bit any_checked = 1'b0;
-      bit bridged = quadbox_within(from, to);
+      bit [2:0] nets = reachable_networks(network_of(frame.node, frame.pair), from, to);
       bit changing = quadbox_changing(from, to);
       bit reach[RC_NODES][NUM_PAIRS];
       reach_all(frame, from, to, reach);
@@ -364,7 +378,7 @@ class rsp_model_reconfig;
               count += frame.host_count[node][1];
               where = {where, " (QuadBox)"};
             end
-            if (pair != frame.pair && !bridged) begin
+            if (!nets[network_of(node, pair)]) begin
               if (count != 0) begin
                 stray++;
                 fail($sformatf("%s got %0d copies of a frame of the other pair", where, count),
