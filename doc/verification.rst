@@ -118,7 +118,10 @@ These tests need one switch. Each runs in 2 to 5 s in the simulator.
      - Two receive resets of port 0 in mid-frame while tagged frames stream through it and port 2 streams to the host. The first lets the rest of the frame arrive after the reset. The second ends the frame and starts a new one in the first cycle after it. Cut frames reach neither the host nor port 1 whole, their cut-through copies end with the complement of the FCS of the bytes sent, and ``ERRORED`` counts both. The frame from the first cycle may be refused but never taken in part, and the next one is taken. A third reset falls a few bytes after the SFD of a 400-byte frame, before its first word has crossed. That frame reaches neither the host nor port 1, ``RX_RESET_LOST`` counts exactly it, and the frame after it is taken. Port 2 is unaffected.
      - Port receive reset
    * - ``reset_tx``
-     - A transmit reset of port 1 in mid-frame while the host sends to it and port 0 streams to the host. The reset comes once every host frame has been taken on ``s_axis``, so frames are queued behind it. ``gmii_tx_en`` and ``gmii_tx_er`` are low from the first edge of the reset, at most one frame is cut, the frames that follow are whole and in host order, ``TX_FRAMES`` counts what was sent, nothing counts as an underrun, and the receive path is unaffected. At least one frame was neither sent whole nor cut, and ``TX_RESET_DROP`` counts exactly those frames. Host frames of 400 bytes or more leave no whole frame in the port FIFO behind the cut one, so the test knows them all.
+     - A transmit reset of port 1 in mid-frame while the host sends to it and port 0 streams to the host. The reset comes once every host frame has been taken on ``s_axis``, so frames are queued behind it. ``gmii_tx_en`` and ``gmii_tx_er`` are low from the first edge of the reset, at most one frame is cut, the frames that follow are whole and in host order, ``TX_FRAMES`` counts what was sent whole, nothing counts as an underrun, and the receive path is unaffected. At least one frame was neither sent whole nor cut, and ``TX_RESET_DROP`` counts every frame not sent whole, the cut one included.
+     - Port transmit reset
+   * - ``reset_tx_count``
+     - Sixteen trials, each with a transmit reset of port 1 at a random point up to 3 µs into a stream of host frames for port 1 alone, 12 frames of 60 to 160 bytes (so that the transmit FIFO holds whole frames) or 6 frames of up to 1,500 bytes. Whole frames leave in host order with the lost ones left out, at most one is cut, and every frame counts exactly once in ``TX_FRAMES`` or ``TX_RESET_DROP``. ``TX_FRAMES`` equals the frames sent whole, less any whose FCS ended within 100 ns before the reset.
      - Port transmit reset
    * - ``host_backpressure``
      - ``m_axis_tready`` high 20 % of the cycles and ``s_axis`` paced at random, with 40 frames to the host and 40 host frames of 14 to 1,518 bytes to ports 1 and 3. While the host is stalled completely, tagged frames are still forwarded from port 0 to port 1. Every frame arrives in order with a correct status beat, short host frames are padded, and ``m_axis`` keeps to the AXI4-Stream rules.
@@ -384,7 +387,7 @@ The specification leaves these points open to the model and the tests above:
 QuadBox tests
 -------------
 
-These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled by ``qb_cable`` at time zero, so the harness keeps its default cabling for every other test. In the network of one QuadBox (``NUM_NODES=7``), ring 1 runs through pair 0 of node 0 and pair 0 of nodes 1 to 3, and ring 2 through pair 1 of node 0 and pair 0 of nodes 4 to 6. In the network of two QuadBoxes (``NUM_NODES=6``), nodes 0 and 1 are both boxes, ring 1 runs 0, 2, 1, 3 and ring 2 runs 0, 4, 1, 5. Every test checks every port of every node against the model, and counts each host frame at every host itself: a frame must reach each host it is meant for exactly once and no other host. tshark checks the HSR tag fields on every transmit pcap, the box ports included, so a copy into the other ring is seen with its original path identifier and sequence number.
+These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled by ``qb_cable`` at time zero, so the harness keeps its default cabling for every other test. In the network of one QuadBox (``NUM_NODES=7``), ring 1 runs through pair 0 of node 0 and pair 0 of nodes 1 to 3, and ring 2 through pair 1 of node 0 and pair 0 of nodes 4 to 6. In the network of two QuadBoxes (``NUM_NODES=6``), nodes 0 and 1 are both boxes, ring 1 runs 0, 2, 1, 3 and ring 2 runs 0, 4, 1, 5. Every test checks every port of every node against the model, and counts each host frame at every host itself: a frame must reach each host it is meant for exactly once and no other host. tshark checks the HSR tag fields on every transmit pcap, the box ports included, so a copy into the other ring is seen with its original path identifier and sequence number. ``quadbox_return``, ``quadbox_park`` and ``quadbox_host_both`` run one box with a PHY model on each port, check each port's frames directly without the model, and live in ``dv/tb/tests/quadbox_return_tests.svh``.
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +398,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - Source
    * - ``quadbox_ring``
      - 7
-     - Random group, unicast and foreign frames from every host at moderate load, the box's own host on a random pair, and one frame for the box from every node. No tagged frame leaves a ring port twice. ``OWN``, ``UNIQUE`` and ``DUPLICATE`` of the box's ring ports lie within the model's bounds.
+     - Random group, unicast and foreign frames from every host at moderate load, the box's own host on a random pair (its frames go into both rings), and one frame for the box from every node. No tagged frame leaves a ring port twice. ``OWN``, ``UNIQUE`` and ``DUPLICATE`` of the box's ring ports lie within the model's bounds.
      - QuadBox forwarding, own and sole destination
    * - ``quadbox_r3``
      - 7
@@ -403,7 +406,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - R3
    * - ``quadbox_r4``
      - 6
-     - Traffic between the rings in both directions through two boxes, whose own hosts send on both pairs. Both directions of the link from node 0 to node 2 in ring 1 are then cut during traffic and mended after a drain. Every host gets every frame once, with the one exception given below.
+     - Traffic between the rings in both directions through two boxes, whose own hosts send on both pairs. Both directions of the link from node 0 to node 2 in ring 1 are then cut during traffic and mended after a drain. Every host gets every frame once, node 2 behind the break included, since each box sends its host frames into both rings.
      - R4, zero recovery time across two boxes
    * - ``quadbox_sync``
      - 7
@@ -413,8 +416,18 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - 7
      - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
      - Commit of QuadBox membership
-
-In one case of ``quadbox_r4`` the rules leave a host without a path. A frame that the host of box 1 sends on ring 2 enters ring 1 only through box 0. Box 0 sends one copy towards node 2 over the broken link, and the other copy round ring 1 to box 1, which removes it as its own. Node 2 therefore cannot get such frames while the link is broken, although it is still connected to box 1. The test does not count these frames at node 2, prints how often each arrived there, and checks them port by port against the model. Whether the specification should send a box's host frames into both rings, or let a box pass its own frames that come back from the other ring, is left to the specification.
+   * - ``quadbox_return``
+     - 1
+     - A 1,400-byte group frame on port 0 and the same frame back round ring 2 on port 3, 3 µs later while the first copy is still being received. With a good first copy, ports 1 to 3 get the first copy by cut-through, port 0 gets nothing and the host gets the frame once. With a first copy whose FCS is bad, ports 1 to 3 get its cut-through copy with a bad FCS, ports 0 to 2 then get the good second copy whole, port 3 gets no good copy, and ``ERRORED`` of port 0 counts one. A one-step Sync, an Announce and a two-step Sync with its Follow_Up on port 0 leave ports 1 to 3, and the copy that left port 2, sent back into port 3, leaves no port. No ``DROP_CREDIT``.
+     - QuadBox ingress mark, DR5, R3
+   * - ``quadbox_park``
+     - 1
+     - Eight trials, the long copy on each ring port in turn, good or with a bad FCS. A 1,500-byte tagged frame starts on one ring port, and a 200-byte frame with the same key starts on each of the three others 0.6 to 0.9 µs apart and ends before the long one, so that three decisions wait for the long copy's end at once. With a good long copy the other three ports get it by cut-through and its own port gets nothing. With a bad one the other three get only its cut-through copy with a bad FCS, and its own port gets exactly one short copy. The host gets the short frame once in every trial. No ``DROP_CREDIT``.
+     - Waiting decisions, the forwarding design note, section Credits, grants and copies
+   * - ``quadbox_host_both``
+     - 1
+     - A host frame for either pair leaves all four ring ports with one sequence number and the path identifier of each port. With port 3 out of service it leaves ports 0 to 2. With pair 1 committed back to HSR node mode, a frame for pair 0 stays in ring 1 and one for pair 1 leaves ports 2 and 3 alone, each frame with the next number.
+     - QuadBox host frames
 
 Ordinary clock tests
 --------------------
@@ -742,6 +755,10 @@ These tests put pairs in HSR-SAN and HSR-PRP RedBox mode and check every port of
      - 1
      - Five sources of one set on the interlink of pair 0 fill the four ways, and the fifth counts in ``PROXY_OVERFLOW`` and is not a proxy node for the ring ports. ``CLEAR_ENTRY`` and ``CLEAR_PAIR1`` remove what they name, and a new source takes the freed way. With ``PROXY_FORGET`` = 2 an entry is still used half a tick after its last learn and is gone two ticks later, after which its ring frames pass. Every register read is compared with the model at its time.
      - Proxy node table
+   * - ``redbox_link_tagged``
+     - 1
+     - HSR-tagged frames on the interlink of pair 0 as an HSR-SAN and an HSR-PRP RedBox, and of pair 1 as an HSR-SAN RedBox, among them frames with a bad FCS. No tagged frame leaves any port or reaches the host, ``LINK_TAGGED`` of the interlink counts the good ones, ``ERRORED`` the bad ones, and ``LINK_TAGGED`` of every other port stays at zero. An interlink taken out and the interlink of an HSR node pair count nothing.
+     - Rules of both RedBox modes, counters
 
 Assumptions
 ~~~~~~~~~~~
@@ -795,6 +812,9 @@ Transmit sweeps
 
   For the cases that take port 1 out, every frame on port 1 must be whole and in order, the frames sent whole plus ``DROP_FLUSH`` of port 1 must equal the two frames, the number sent must never fall as the cycle grows, and a frame whose preamble is on the line when the write lands must finish.
 
+Port-disable window
+  ``commit_tx_window`` runs the store-and-forward case with first frames of 60, 500 and 1,514 bytes and places the write every second cycle from 490 ns to 210 ns before the end of the first frame's last FCS byte on the wire, 60 ns past each edge of the window of the interface specification. A write more than 430 ns before that end must drop the frame behind (one frame sent, ``DROP_FLUSH`` one), and one less than 270 ns before it must let the frame behind leave whole (two frames sent, ``DROP_FLUSH`` zero). Inside the window either outcome is allowed, and over the sweep the outcome must change once. The test prints the last write that dropped the frame behind and the first that let it leave, per length, on ``MEASURE commit_tx_window`` lines.
+
 A maximum-size frame is not swept. Its transmission would take about 4,900 trials, and one trial of the format case waits for an epoch sweep, so the format case is swept with the 64-byte frame only.
 
 .. list-table::
@@ -815,6 +835,9 @@ A maximum-size frame is not swept. Its transmission would take about 4,900 trial
    * - ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``
      - 858 each
      - as for 64 bytes, with the frame behind sent from cycle 698 (the last 303 ns of the first frame)
+   * - ``commit_tx_window``
+     - 168
+     - the frame behind is dropped when the write lands up to 369.5 ns (60 bytes), 304.5 ns (500 bytes) and 289.0 ns (1,514 bytes) before the end of the first frame, and sent whole from 364.5, 299.5 and 284.0 ns on, all inside the window of 270 to 430 ns
    * - ``redbox_ends_together``
      - 16 pairs
      - pass
@@ -1040,20 +1063,25 @@ Each node offers a share of the line time on each pair. The line time of a frame
 
    * - Network
      - Share offered by each node
-     - Load of each directed link
+     - Bound
    * - ring of four
-     - 22.5 %
-     - 83 % while the ring is whole: the group frames of all four nodes and on average half of the unicasts
+     - 26 %
+     - A RedBox interlink gets every frame of the ring once, 3.65 shares (three other nodes and the RedBox's own host frames) or 95 % of its line rate with the tag counted.
    * - ring of two
-     - 43 %
-     - 79.5 %: the group frames of both nodes and the unicasts of one
+     - 50 %
+     - Each link carries the frames of both nodes, 92.5 % of its line rate with the unicasts of one.
    * - PRP pair
-     - 80 %
-     - 80 %: every frame of one node
+     - 90 %
+     - Each LAN carries every frame of one node.
 
-A RedBox sends 35 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes. A ring port taken out breaks the ring, so the measured load is lower than the table. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair on a ``MEASURE reconfig_load`` line.
+A ring link carries less than the sum of the shares, because the two copies of a frame stop where they meet, a ring port taken out breaks the ring for a while, and a network of two spends part of the time half converted. Two rules raise the offer where that costs nothing:
 
-Ring frames go ahead of local frames and every link is offered less than its line rate, so the rules of the specification drop nothing. A RedBox interlink gets each frame of the ring once, at most 4 x 22.5 % = 90 % of its line rate, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
+- While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
+- While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
+
+A RedBox sends 35 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line.
+
+Ring frames go ahead of local frames and every link is offered less than its line rate, so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 
 Changes
 ~~~~~~~
@@ -1097,18 +1125,18 @@ A change writes ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` of the thre
 Touched ports and the rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined, and both pairs of the node as touched, from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending.
+A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending. A QuadBox stands over a frame's window when its rings are joined for the whole window and no change touches its node within it. Both pairs of a QuadBox that joins or parts within the window count as touched.
 
-A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The destinations of a frame are the host of every node of its network, for frames received on a port of that pair, and the interlink of every node of the network.
+A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
 
 For every frame and every destination whose pair is untouched over the frame's window:
 
 - it gets at most one copy,
 - it gets none when it does not take the frame under its own configuration (a host takes a group frame and one for its node address, an interlink takes frames not for the node address when its pair is a RedBox and the interlink is enabled),
-- it gets exactly one when the source's pair is untouched and a clean path exists. On the ring of four a path is clean when, in one direction, every node from the source to the destination is untouched, the ports on the path are enabled at both ends of each cable, and no node between them takes the frame as its own unicast. On a network of two a path is clean when both nodes are in the same mode and one cable has both its ports enabled. A RedBox's host frame to its own interlink and a SAN frame to the RedBox's own host need no path,
+- it gets exactly one when the source's pair is untouched and a clean path exists. On the ring of four a path is clean when, in one direction, every node from the source to the destination is untouched, the ports on the path are enabled at both ends of each cable, and no node between them takes the frame as its own unicast. On a network of two a path is clean when both nodes are HSR nodes or QuadBoxes, or both PRP nodes, and one cable has both its ports enabled. A standing QuadBox on a clean path sends the frame on into both ports of its other ring, unless the frame is for its node address, and the paths go on from there. The host frames of a standing QuadBox start into both rings. No path passes a node whose node address is the frame's source. A RedBox's host frame to its own interlink and a SAN frame to the RedBox's own host need no path,
 - otherwise it may get the frame or not.
 
-Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once, and no frame reaches a host or interlink of the other pair unless the rings of a QuadBox were joined during its window. The model computes the paths from the configuration of each node at the send time, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
+Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once (a port of the other pair is left out while a QuadBox joins or parts within the window), and no frame reaches a host or interlink of another network unless a QuadBox joined that network to the frame's own, directly or through the ring of four, during its window. The model computes the paths from the configuration of each node at the send time, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
 
 A destination of a touched pair may lose the frame. It must still get at most one copy, and the pair's GMII ports must still send at most one good copy, unless a change within the window gave the pair a new mode, node address or QuadBox membership. Only those changes advance the epoch, so a port taken out or put back leaves the duplicate table's entries in force. After a change of epoch the run only counts the destinations that got a frame more than once (``touched_twice``), which the specification allows in two ways: an entry of an earlier epoch never discards a frame, so a node whose address or mode has just changed can deliver a frame again, and while a network of two is half HSR and half PRP, each node gets both copies of the other's frames without a usable tag or trailer and delivers both. A frame that a node sent on pair 1 just before it became a QuadBox comes back with a source that is no longer the node address and an entry of the old epoch, so it crosses into the ring of four and reaches the hosts there.
 
@@ -1163,4 +1191,3 @@ Assumptions
 
 - The specification gives no bound on how long a commit takes. The run allows 200,000 core cycles for a commit and its epoch round.
 - Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
-- With ``+reconfig_quadbox=1`` the two rings of a QuadBox carry each other's group frames, so every share of the load table is halved, which keeps each link near 80 % while the rings are joined.

@@ -3,7 +3,7 @@
 localparam bit [15:0] RC_MAGIC = 16'h5243;
 localparam realtime RC_GUARD = 1us;  // after a commit is done, before the pair counts as settled
 localparam int RC_GROUP_PCT = 85;
-localparam int RC_SAN_PCT = 35;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_SAN_PCT = 55;  // share of a RedBox's traffic that comes from its interlink
 localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
 localparam realtime RC_BRIDGE_SETTLE = 5us;
 
@@ -356,9 +356,9 @@ endfunction
 // Share of the line time that a node offers on a pair, counting tag, FCS, preamble and gap. On
 // the ring of four every node's group frames pass every link, and on a ring of two both nodes'
 // do. A PRP pair sends each frame once per LAN.
-localparam real RC_RING_SHARE = 0.26;
-localparam real RC_PAIR_SHARE = 0.50;
-localparam real RC_PRP_SHARE = 0.90;
+localparam real RC_RING_SHARE = 0.275;
+localparam real RC_PAIR_SHARE = 0.52;
+localparam real RC_PRP_SHARE = 0.93;
 localparam real RC_BROKEN_BOOST = 4.0 / 3.0;
 localparam real RC_JOINED_SHARE = 0.95;  // of the joined networks' even split
 
