@@ -14,18 +14,18 @@ endfunction
 // Sends one frame into `from` and waits until its copy has left the three other ring ports, or
 // 100 us have passed. Each copy must carry the frame unchanged but for a Sync's correctionField,
 // and its SFD-to-SFD time goes into the figures of its kind.
-task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, int next[NUM_RING],
+task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, inout int next[NUM_RING],
                                 inout rsp_model_pkg::rsp_model_stat stats[string],
                                 inout int expected[string]);
   rsp_gmii_phy in_phy = rsp_tb_env::phy(0, from);
   int          first_in = in_phy.delivered.size();
   realtime     give_up = $realtime + 100us;
+  realtime     out_sfd                            [NUM_RING];
   bit          found                              [NUM_RING];
+  int          missing = NUM_RING - 1;
   in_phy.send(frame);
   foreach (found[port]) found[port] = port == from;
-  while ((found !=
-  '{1'b1, 1'b1, 1'b1, 1'b1}
-  ) && $realtime < give_up) begin
+  while (missing > 0 && $realtime < give_up) begin
     #100ns;
     for (int port = 0; port < NUM_RING; port++) begin
       rsp_gmii_phy out_phy = rsp_tb_env::phy(0, port);
@@ -40,22 +40,25 @@ task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, int next[NU
         rsp_tb_env::check(
             copy.fcs_ok && masked == frame.data, $sformatf(
             "port %0d to port %0d: copy differs: %s", from, port, diff_text(masked, frame.data)));
-        found[port] = 1'b1;
-        if (in_phy.delivered.size() > first_in) begin
-          string kind = latency_qb_kind(from, port, sync);
-          if (!stats.exists(kind)) stats[kind] = new();
-          stats[kind].add(copy.sfd_time - in_phy.delivered[first_in].sfd_time,
-                          frame.len() + FCS_BYTES);
-        end
+        found[port]   = 1'b1;
+        out_sfd[port] = copy.sfd_time;
+        missing--;
       end
     end
   end
+
+  // The input monitor records the frame at its end, which a cut-through copy can precede.
+  while (in_phy.delivered.size() <= first_in && $realtime < give_up) #100ns;
   for (int port = 0; port < NUM_RING; port++) begin
+    string kind = latency_qb_kind(from, port, sync);
     if (port == from) continue;
     rsp_tb_env::check(
         found[port], $sformatf(
         "port %0d to port %0d: no copy of a %0d-byte frame", from, port, frame.len() + FCS_BYTES));
-    expected[latency_qb_kind(from, port, sync)]++;
+    expected[kind]++;
+    if (!found[port] || in_phy.delivered.size() <= first_in) continue;
+    if (!stats.exists(kind)) stats[kind] = new();
+    stats[kind].add(out_sfd[port] - in_phy.delivered[first_in].sfd_time, frame.len() + FCS_BYTES);
   end
 endtask
 
