@@ -342,6 +342,10 @@ The tests with four nodes need ``tb_top`` elaborated with ``NUM_NODES=4``. Both 
      - 1
      - The host keeps port 1 busy with 1,518-byte frames while ring frames from port 0 cross it, each sent after the one before it has left and at a random phase to the local frames. Each must leave within 1 µs plus the 12,384 ns of one maximum-size local frame with tag, preamble and gap.
      - Latency under load
+   * - ``latency_quadbox_idle``, ``latency_quadbox_load``
+     - 1
+     - One QuadBox with a PHY model on each port (``dv/tb/tests/latency_quadbox_tests.svh``). Idle: tagged unicasts to a node elsewhere of every seventh size from 64 to 1,522 bytes with FCS, each size into a port of ring 1 and with VLAN into a port of ring 2, then 40 one-step Syncs into each ring port in turn, one frame at a time. Every copy, to the other port of the ring and to both ports of the other ring, must leave unchanged (but for a Sync's correctionField) under 1 µs from SFD to SFD. Load: the host floods both pairs with 1,518-byte frames while 100 ring frames of 60 to 1,518 bytes enter random ring ports, each after the one before has left, and each copy must leave within 1 µs plus the 12,384 ns of one maximum-size local frame.
+     - Cut-through latency in QuadBox mode
    * - ``tc_sync_bad_fcs``
      - 1
      - Three long Syncs with a bad FCS among nine good ones. The bad ones leave with a bad FCS, the good ones within 5 ns.
@@ -354,7 +358,7 @@ The tests with four nodes need ``tb_top`` elaborated with ``NUM_NODES=4``. Both 
 Measurements
 ~~~~~~~~~~~~
 
-``make latency`` and ``make tc-accuracy`` run the tests of ``dv/tests/cases/top_measure.txt``. ``make oc-accuracy`` and ``make failover`` run ``oc_accuracy`` and ``oc_failover`` from the same list, which print ``MEASURE`` lines and are described under *Ordinary clock tests*. Each prints ``WORST`` lines: the worst SFD-to-SFD latency per frame type (``data``, ``data_vlan``, ``sync``, ``sync_vlan``) with its frame size and count, and the worst correctionField error over all Syncs. A run fails when a figure misses its target or when fewer frames or Syncs were measured than were sent.
+``make latency`` and ``make tc-accuracy`` run the tests of ``dv/tests/cases/top_measure.txt``. ``make oc-accuracy`` and ``make failover`` run ``oc_accuracy`` and ``oc_failover`` from the same list, which print ``MEASURE`` lines and are described under *Ordinary clock tests*. Each prints ``WORST`` lines: the worst SFD-to-SFD latency per frame type (``data``, ``data_vlan``, ``sync``, ``sync_vlan``, and for a QuadBox ``same_ring``, ``other_ring``, ``sync_same_ring``, ``sync_other_ring``) with its frame size and count, and the worst correctionField error over all Syncs. A run fails when a figure misses its target or when fewer frames or Syncs were measured than were sent.
 
 .. list-table::
    :header-rows: 1
@@ -368,11 +372,17 @@ Measurements
    * - ``latency_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
      - worst 13,120 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each
+   * - ``latency_quadbox_idle``
+     - under 1 µs for every copy of a QuadBox
+     - worst 528 ns into the other ring (``other_ring``, 836 copies) and 528 ns into the same ring (``same_ring``, 418 copies), 568 ns for one-step Syncs into either ring (80 and 40 copies)
+   * - ``latency_quadbox_load``
+     - under 1 µs plus one maximum-size local frame (13,384 ns)
+     - worst 13,056 ns into the other ring (200 copies) and 13,088 ns into the same ring (100 copies)
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
      - worst 2.477 ns over 10,040 Syncs, 1.995 ns over the 40 two-step Syncs held up to 1 ms
 
-These figures come from one run of each in the simulator, seed 1, on the RTL of the current tree (``make latency``, ``make tc-accuracy``).
+These figures come from one run of each in the simulator, seed 1, on the RTL of the current tree (``make latency``, ``make tc-accuracy``). The QuadBox rows were run alone (``make test-only``) on the RTL with the QuadBox ingress mark and a parking slot per port. The other rows were not run again after those changes.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1065,13 +1075,13 @@ Each node offers a share of the line time on each pair. The line time of a frame
      - Share offered by each node
      - Bound
    * - ring of four
-     - 26 %
-     - A RedBox interlink gets every frame of the ring once, 3.65 shares (three other nodes and the RedBox's own host frames) or 95 % of its line rate with the tag counted.
+     - 27.5 %
+     - A RedBox interlink gets every frame of the ring once except those from its own SAN, 3.45 shares (three other nodes and the RedBox's own host frames) or 95 % of its line rate with the tag counted.
    * - ring of two
-     - 50 %
-     - Each link carries the frames of both nodes, 92.5 % of its line rate with the unicasts of one.
+     - 52 %
+     - Each link carries the frames of both nodes, 96 % of its line rate with the unicasts of one.
    * - PRP pair
-     - 90 %
+     - 93 %
      - Each LAN carries every frame of one node.
 
 A ring link carries less than the sum of the shares, because the two copies of a frame stop where they meet, a ring port taken out breaks the ring for a while, and a network of two spends part of the time half converted. Two rules raise the offer where that costs nothing:
@@ -1079,7 +1089,7 @@ A ring link carries less than the sum of the shares, because the two copies of a
 - While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
 - While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
 
-A RedBox sends 35 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line.
+A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line.
 
 Ring frames go ahead of local frames and every link is offered less than its line rate, so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 
