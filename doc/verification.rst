@@ -1158,6 +1158,8 @@ The test fails on any lost, duplicated or stray frame, a frame seen that was nev
 Results
 ~~~~~~~
 
+These runs used the load and the delivery model described above, on the RTL with QuadBox host frames into both rings, the QuadBox ingress mark and a parking slot per port.
+
 .. list-table::
    :header-rows: 1
 
@@ -1168,33 +1170,55 @@ Results
      - Lost
      - Duplicated
      - Other
-   * - ``make reconfig`` (seeds 11 to 18)
-     - 1,000: 243 ports out, 239 back, 182 node addresses, 108 rings of two to PRP pairs, 99 back, 36 HSR-SAN and 28 HSR-PRP RedBoxes given, 41 taken, 24 swapped
-     - 8,502, of which 4,206 had a destination held to the rule
-     - 9,408 destinations
+   * - ``reconfig_run`` seed 19 (QuadBox changes), run alone as ``make reconfig`` runs it
+     - 125
+     - 1,250, of which 552 had a destination held to the rule
+     - 1,289 of 3,401 destinations (38 %)
      - 0
      - 0
-     - 0 stray, no drop, 93 ``DROP_FLUSH``, 931 extra copies after a change of epoch, 424 commits inside a frame
-   * - ``make test`` (``reconfig_short``, seeds 1 and 2)
+     - 0 stray, no drop, 23 ``DROP_FLUSH``, 201 extra copies after a change of epoch, 45 commits inside a frame
+   * - ``reconfig_run`` seed 11 with ``+reconfig_stop_us=400``
+     - 52
+     - 520, of which 228 had a destination held to the rule
+     - 441 of 1,230 destinations (36 %)
+     - 0
+     - 0
+     - 0 stray, no drop, 4 ``DROP_FLUSH``, 69 extra copies after a change of epoch, 18 commits inside a frame
+   * - ``reconfig_short``, seeds 1 and 2
      - 20
-     - 198
-     - 227 destinations
+     - 246, of which 137 had a destination held to the rule
+     - 250 of 506 destinations
      - 0
      - 0
-     - 0 stray, no drop, 8 commits inside a frame
-   * - ``make reconfig``, seeds 19 and 20 (QuadBox changes) run alone
-     - 250, of which 21 gave or took a QuadBox
-     - 1,308, of which 552 had a destination held to the rule
-     - 1,105 destinations
-     - 0
-     - 0
-     - 0 stray, no drop, 1 ``DROP_FLUSH``, 110 extra copies after a change of epoch, 101 commits inside a frame. Seed 19 fails the coverage floor (501 of 2,340 destinations held to the rule, 21 %)
+     - 0 stray, no drop, 3 ``DROP_FLUSH``, 8 commits inside a frame
 
-The mean busy share of the ring-of-four links was 0.67 to 0.74 per seed and that of the pair-1 links 0.72 to 0.75, below the offered 83 % and 80 % because a port out breaks a ring and a network of two spends part of the time half converted. The first run of the eight seeds took 1,371 s of wall time in parallel, on a machine that other jobs kept loaded with about 50 runnable processes. One ``reconfig_short`` run takes about 2 minutes of processor time.
+The offered shares are those of the load table. The measured busy share of the links, as the mean over each pair's eight directed ring links over the whole time with traffic, was:
 
-A QuadBox counts as touched for as long as it stands, so every destination of its node and every path through it is left open. A QuadBox stood for about half of seed 19, which leaves fewer than a quarter of the destinations held to the rule, and the run fails on that floor. Holding a standing QuadBox to the rules needs paths through it in the delivery model, which it does not have yet.
+.. list-table::
+   :header-rows: 1
 
-The first full run of the eight base seeds reported two lost frames (seeds 13 and 18). Both were a RedBox's own host frame queued for its own interlink behind ring copies, and flushed into ``DROP_FLUSH`` when a later change took that interlink out, after the model had closed the frame's window. The window of such a copy is now longer (see the rules above), and the test ``redbox_link_other_commit`` checks at the top that such frames reach the interlink while the other pair is committed. The figures above are from the run after that change. The ten seeds of that run took 784 s of wall time in parallel.
+   * - Run
+     - Ring of four
+     - Networks of two
+     - All ring links
+   * - seed 19
+     - 0.757 (0.685 to 0.810)
+     - 0.815 (0.784 to 0.858)
+     - 0.786
+   * - seed 11, to 400 µs
+     - 0.802 (0.691 to 0.908)
+     - 0.821 (0.711 to 0.929)
+     - 0.811
+   * - ``reconfig_short`` seeds 1 and 2
+     - 0.847 and 0.846
+     - 0.878 and 0.911
+     - 0.862 and 0.878
+
+The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seed 19 runs below seed 11. A link near line rate can read slightly over 1.0 in a short run, because a frame whose SFD falls just before the end of the traffic counts whole.
+
+The full ``make reconfig`` of the ten seeds was not run on this load and model. The seed 11 row stopped starting changes 400 µs after the traffic began, so that it fitted the time at hand, and reports the changes it made. Seed 19 took 1,106 s of wall time alone.
+
+Before these changes, ``make reconfig`` ran 1,000 changes over seeds 11 to 18 with none lost or duplicated, with the links 67 to 75 % busy on average against 80 to 83 % offered, and seed 19 failed its coverage floor (21 %), because a standing QuadBox left every path through it open in the delivery model.
 
 Assumptions
 ~~~~~~~~~~~
