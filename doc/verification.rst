@@ -1177,6 +1177,13 @@ These runs used the load and the delivery model described above, on the RTL with
      - 0
      - 0
      - 0 stray, no drop, 23 ``DROP_FLUSH``, 201 extra copies after a change of epoch, 45 commits inside a frame
+   * - ``reconfig_run`` seed 11, run alone as ``make reconfig`` runs it
+     - 125
+     - 1,243, of which 499 had a destination held to the rule
+     - 1,113 of 3,179 destinations (35 %)
+     - 0
+     - 0
+     - 0 stray, no drop, 12 ``DROP_FLUSH``, 188 extra copies after a change of epoch, 50 commits inside a frame
    * - ``reconfig_run`` seed 11 with ``+reconfig_stop_us=400``
      - 52
      - 520, of which 228 had a destination held to the rule
@@ -1205,6 +1212,10 @@ The offered shares are those of the load table. The measured busy share of the l
      - 0.757 (0.685 to 0.810)
      - 0.815 (0.784 to 0.858)
      - 0.786
+   * - seed 11
+     - 0.795 (0.738 to 0.874)
+     - 0.838 (0.798 to 0.867)
+     - 0.817
    * - seed 11, to 400 µs
      - 0.802 (0.691 to 0.908)
      - 0.821 (0.711 to 0.929)
@@ -1216,7 +1227,7 @@ The offered shares are those of the load table. The measured busy share of the l
 
 The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seed 19 runs below seed 11. A link near line rate can read slightly over 1.0 in a short run, because a frame whose SFD falls just before the end of the traffic counts whole.
 
-The full ``make reconfig`` of the ten seeds was not run on this load and model. The seed 11 row stopped starting changes 400 µs after the traffic began, so that it fitted the time at hand, and reports the changes it made. Seed 19 took 1,106 s of wall time alone.
+The full ``make reconfig`` of the ten seeds was not run on this load and model, only seeds 11 and 19 of it, so the 1,000 changes are not shown. The shorter seed 11 row stopped starting changes 400 µs after the traffic began and reports the changes it made. Seeds 19 and 11 took 1,106 s and 1,819 s of wall time on a loaded machine.
 
 Before these changes, ``make reconfig`` ran 1,000 changes over seeds 11 to 18 with none lost or duplicated, with the links 67 to 75 % busy on average against 80 to 83 % offered, and seed 19 failed its coverage floor (21 %), because a standing QuadBox left every path through it open in the delivery model.
 

@@ -281,6 +281,9 @@ class rsp_model_stepconv;
       release_interlink(sync, follow_up, sure);
       return;
     end
+    // A QuadBox marks the ingress port of a two-step Sync at its release.
+    if (sure && sync.mode == rsp_pkg::MODE_QUADBOX && sync.arrival_set)
+      ent.set(sync.port, rsp_pkg::PST_FIRM, now);
     if (sync.ring_out >= 0) wanted[sync.ring_out] = 1'b1;
     wanted |= sync.cross_out;
     if (sync.deliver_host) wanted[rsp_pkg::HOST_PORT] = 1'b1;
