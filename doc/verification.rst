@@ -424,7 +424,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - Transparent clock across the box
    * - ``quadbox_commit``
      - 7
-     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
+     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional, and the box's host may take such a frame up to three times, once in each epoch of domain 0 and once in domain 1, since an entry of another domain or an earlier epoch never discards a frame. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
      - Commit of QuadBox membership
    * - ``quadbox_return``
      - 1

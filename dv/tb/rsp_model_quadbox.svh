@@ -131,12 +131,16 @@ class rsp_model_quadbox;
     endcase
   endfunction
 
-  // Copies of a frame that meets a commit are all open, and may leave twice.
+  // Copies of a frame that meets a commit are all open, and may leave twice. The host may take
+  // it a third time, from the domain of the other pair when the pairs part.
   function void add_copy(rsp_model_rx rx, int port, bit must, bit cut);
     node.add_copy(rx, port, must && !rx.flux, cut);
     if (!rx.flux) return;
     node.add_copy(rx, port, 1'b0, cut);
     node.expected[$].key = {rx.key, "/epoch"};
+    if (port != rsp_pkg::HOST_PORT) return;
+    node.add_copy(rx, port, 1'b0, cut);
+    node.expected[$].key = {rx.key, "/domain"};
   endfunction
 
   // Another copy of the key decides on this port close to now. Every ring port of a QuadBox is a
