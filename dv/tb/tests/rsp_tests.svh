@@ -30,6 +30,8 @@
 `include "tests/quadbox_tests.svh"
 `include "tests/qb_clock_tests.svh"
 `include "tests/ptp_id_tests.svh"
+`include "tests/latency_quadbox_tests.svh"
+`include "tests/quadbox_return_tests.svh"
 `include "tests/reconfig_tests.svh"
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
@@ -46,6 +48,7 @@ function automatic bit select_test(string name);
     "reset_core": rsp_tb_env::budget = 800_000;
     "reset_rx": rsp_tb_env::budget = 600_000;
     "reset_tx": rsp_tb_env::budget = 600_000;
+    "reset_tx_count": rsp_tb_env::budget = 600_000;
     "host_backpressure": rsp_tb_env::budget = 1_200_000;
     "host_errors": rsp_tb_env::budget = 200_000;
     "apb_commit": rsp_tb_env::budget = 800_000;
@@ -130,6 +133,7 @@ function automatic bit select_test(string name);
     "commit_every_tx_cycle": rsp_tb_env::budget = 4_000_000;
     "commit_every_tx_cycle_256": rsp_tb_env::budget = 2_500_000;
     "commit_tx_cut_256": rsp_tb_env::budget = 2_500_000;
+    "commit_tx_window": rsp_tb_env::budget = 2_500_000;
     "quadbox_ring": rsp_tb_env::budget = 400_000;
     "quadbox_r3": rsp_tb_env::budget = 200_000;
     "quadbox_r4": rsp_tb_env::budget = 500_000;
@@ -145,6 +149,12 @@ function automatic bit select_test(string name);
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
     "prp_pair_model": rsp_tb_env::budget = 600_000;
+    "latency_quadbox_idle": rsp_tb_env::budget = 2_000_000;
+    "latency_quadbox_load": rsp_tb_env::budget = 2_000_000;
+    "quadbox_return": rsp_tb_env::budget = 300_000;
+    "quadbox_park": rsp_tb_env::budget = 300_000;
+    "quadbox_host_both": rsp_tb_env::budget = 200_000;
+    "redbox_link_tagged": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -160,6 +170,7 @@ task automatic run_test(string name);
     "reset_core": test_reset_core();
     "reset_rx": test_reset_rx();
     "reset_tx": test_reset_tx();
+    "reset_tx_count": test_reset_tx_count();
     "host_backpressure": test_host_backpressure();
     "host_errors": test_host_errors();
     "apb_commit": test_apb_commit();
@@ -244,6 +255,7 @@ task automatic run_test(string name);
     "commit_every_tx_cycle": test_commit_every_tx_cycle();
     "commit_every_tx_cycle_256": test_commit_every_tx_cycle_256();
     "commit_tx_cut_256": test_commit_tx_cut_256();
+    "commit_tx_window": test_commit_tx_window();
     "quadbox_ring": test_quadbox_ring();
     "quadbox_r3": test_quadbox_r3();
     "quadbox_r4": test_quadbox_r4();
@@ -259,6 +271,12 @@ task automatic run_test(string name);
     "reconfig_short": test_reconfig_short();
     "reconfig_run": test_reconfig_run();
     "prp_pair_model": test_prp_pair_model();
+    "latency_quadbox_idle": test_latency_quadbox_idle();
+    "latency_quadbox_load": test_latency_quadbox_load();
+    "quadbox_return": test_quadbox_return();
+    "quadbox_park": test_quadbox_park();
+    "quadbox_host_both": test_quadbox_host_both();
+    "redbox_link_tagged": test_redbox_link_tagged();
     default: ;
   endcase
 endtask
