@@ -15,11 +15,20 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
-.PHONY: ci lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
+.PHONY: ci ci-long ci-sim lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
 	test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig clean
 
-ci: lint test elab servo-model mutants
+ci: lint elab
+	$(MAKE) --no-print-directory -j2 --output-sync=line ci-long
+
+# The proofs run beside the simulations, which take their turns one after another.
+ci-long: formal ci-sim
+
+ci-sim:
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory servo-model
+	$(MAKE) --no-print-directory mutants
 
 # LINT
 lint: lint-verilator lint-slang regs-check hash-check
