@@ -91,12 +91,12 @@ The architecture was reviewed before design work by readers who had no part in i
      - In a QuadBox a corrupt first copy holds the good copy out of the other ring.
      - major
      - Header-time grants are provisional. A good copy refused only by provisional or sent-errored states is sent store-and-forward after its own good end.
-     - ``quadbox_r3`` (a corrupt first copy cut after 200, 700 and 1,300 bytes)
+     - ``quadbox_r3`` (a corrupt first copy cut after 200, 700 and 1,300 bytes), ``quadbox_return`` (a copy back round the other ring while the first, good or corrupt, is still received) and ``quadbox_park`` (three decisions waiting at once, each long copy good or corrupt)
    * - R4
      - Separate sequence counters per pair make two QuadBox frames from one source share a key.
      - major
      - One sequence counter per node for both pairs.
-     - ``review_seq_counter``, and ``quadbox_r4`` (two boxes on the same two rings, whose own hosts send on both pairs)
+     - ``review_seq_counter``, ``quadbox_r4`` (two boxes on the same two rings, whose own hosts send on both pairs, every frame counted at the cut-off node) and ``quadbox_host_both`` (a box's host frame leaves all four ring ports under one sequence number)
    * - R5
      - In RedBox modes host frames never reach the node's own interlink.
      - major
