@@ -3,7 +3,7 @@ Forwarding decisions
 
 ``rsp_fwd`` turns the header and end records of the seven classifiers into egress copies. For each record it looks up the proxy node table and the rules of the ingress port's pair mode, reserves queue credit for the candidate ports, asks the duplicate table where the rules need it, and queues every granted copy with its egress action. It also keeps the node's sequence counter for host and interlink frames, learns the proxy nodes behind RedBox interlinks and tells the buffer how many copies each frame got.
 
-The unit is a pipeline that takes one record per cycle. No stage waits for a whole frame, and several decisions of several frames are in flight at once.
+The unit is a pipeline. Its record stages take one record per cycle, and the proxy lookup takes one record in every fourth cycle, which is still far above the record rate of seven ports. No stage waits for a whole frame, and several decisions of several frames are in flight at once.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +16,7 @@ The unit is a pipeline that takes one record per cycle. No stage waits for a who
      - takes one header or end record per cycle, lower port first
    * - proxy lookup
      - ``rsp_fwd_proxy.sv``
-     - two-stage lookup of the record's source and destination in the proxy node table, then a two-entry record FIFO (see the proxy node table design note)
+     - lookup of the record's source and destination in the proxy node table, whose RAM serves a learn, a source read, a destination read and an ageing read in four fixed slots, then a two-entry record FIFO (see the proxy node table design note)
    * - rule evaluation
      - ``rsp_fwd_rules.sv``
      - classifies the frame at its header record, builds the decision job at the header (cut-through) and at the end record
@@ -357,7 +357,7 @@ Decisions where the specification is silent
 Known issues
 ------------
 
-- The latency figures have not been measured again with the proxy lookup.
+- The latency figures have not been measured again with the proxy lookup. The table in RAM adds up to five cycles to every record (see the proxy node table design note).
 
 Verification
 ------------
