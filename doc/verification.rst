@@ -1088,7 +1088,7 @@ Cover points
      - none
 
 Both simulators
-  Two unit testbenches pass in the simulator and fail in Verilator, so they are listed in ``dv/tests/known_issues.txt``. In ``unit_pdelay`` the checks of port 4 disagree with the model from its first request on (874 of 555,947 checks fail). In ``unit_proxy`` the learn counts end two misses and two overflows short (5,872 and 4,794 against 5,874 and 4,796). Neither has been traced yet. The other unit testbenches that ran passed in Verilator, and the tests of ``dv/coverage/cover_tests.txt`` passed in the simulator. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+  Two unit testbenches pass in the simulator and fail in Verilator. They are listed in the Known issues document. They stay off ``dv/tests/known_issues.txt``, because they pass in ``make test`` and the mutants of peer delay and the proxy table must be able to fail them. In ``unit_pdelay`` the checks of port 4 disagree with the model from its first request on (874 of 555,947 checks fail). In ``unit_proxy`` the learn counts end two misses and two overflows short (5,872 and 4,794 against 5,874 and 4,796). Neither has been traced yet. The other unit testbenches that ran passed in Verilator, and the tests of ``dv/coverage/cover_tests.txt`` passed in the simulator. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
 
 Formal proofs
 -------------
