@@ -36,7 +36,7 @@ set_design_rules -same_polarity
 set_thread_count [expr {[info exists ::env(NPROC)] ? $::env(NPROC) : 2}]
 
 read_sdc syn/rsp_top.sdc
-synthesize
+synthesize -stages $out/stages
 
 # NETLIST AND REPORTS
 write_netlist -flat $out/rsp_top_net.v

@@ -14,3 +14,10 @@ ELAB_RUN = gatesyn lint --rules chip --no-latches
 SYNTH_RUN = bash tools/synth.sh
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Layout by laypnr under the OpenROAD flow scripts, equivalence by eqcheck.
+PNR_RUN = bash tools/pnr.sh
+EQUIV_RUN = bash tools/equiv.sh
+
+# Netlists run without their cells' timing.
+NETLIST_SIM_RUN = $(SIM_RUN) -nospecify

@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# Equivalence of a netlist of rsp_top with its RTL, guided by the stages of synthesis.
+set -euo pipefail
+
+root="$(cd "$(dirname "$0")/.." && pwd)"
+build="${BUILD:-build}"
+case "$build" in
+  /*) ;;
+  *) build="$root/$build" ;;
+esac
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
+
+netlist="${1:-$build/pnr/rsp_top/results/asap7/rsp_top/base/6_final.v}"
+name="${2:-routed}"
+stages="$build/synth/stages"
+work="$build/equiv/$name"
+inputs="$work/in"
+lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
+
+for path in "$netlist" "$stages"; do
+  if [[ ! -e "$path" ]]; then
+    echo "equiv: $path missing" >&2
+    exit 1
+  fi
+done
+rm -rf "$work"
+mkdir -p "$inputs/libs"
+
+# LIBRARIES
+# The checker reads no packed Liberty, so the slow corner is unpacked beside the job.
+libs=()
+for group in AO INVBUF OA SIMPLE SEQ; do
+  source_lib="$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | sort | head -n 1)"
+  target="$inputs/libs/$(basename "${source_lib%.gz}")"
+  if [[ "$source_lib" == *.gz ]]; then
+    gzip -dc "$source_lib" > "$target"
+  else
+    cp "$source_lib" "$target"
+  fi
+  libs+=("$target")
+done
+for macro in fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64; do
+  cp "$lib_dir/$macro.lib" "$inputs/libs/"
+  libs+=("$inputs/libs/$macro.lib")
+done
+
+# REFERENCE
+mapfile -t sources < <(cd "$root" && grep -hv -e '^\s*$' -e '^\s*#' -e '^\s*//' rtl/rsp_top.f rtl/rsp_macros.f)
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+(cd "$root" && gatesyn ref --top rsp_top -D RSP_MACROS "${lib_args[@]}" \
+  --findings "$inputs/findings.txt" -o "$inputs/ref.v" "${sources[@]}") 2>&1 | tee "$work/ref.log"
+
+cp "$netlist" "$inputs/net.v"
+cp -r "$stages" "$inputs/stages"
+
+# JOB
+# Several clocks, so the pulse guard is off and the crossings stay with the timing constraints.
+lib_list="$(printf "'in/libs/%s', " $(cd "$inputs/libs" && ls))"
+cat > "$work/job.yaml" <<JOB
+input_paths: [['in/ref.v', 'in/ref.v.boxes'], ['in/net.v', 'in/ref.v.boxes']]
+verilog_design1_top: 'rsp_top'
+verilog_design2_top: 'rsp_top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: ${GOLDEN_X:-free}
+coarse_cells: true
+clock: ['clk', 'gmii_rx_clk', 'gmii_tx_clk']
+control_rule: off
+hints: ['in/stages']
+threads: ${NPROC:-2}
+budget_wall_s: ${EQUIV_BUDGET:-3600}
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+cd "$work"
+eqcheck --config job.yaml
