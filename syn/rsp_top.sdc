@@ -14,15 +14,21 @@ for {set port 0} {$port < $num_gmii} {incr port} {
 set_clock_uncertainty 50 [all_clocks]
 
 # CLOCK CROSSINGS
-# Every port clock is asynchronous to the core and to every other port clock.
-# Data crosses only through the gray-coded FIFO and the synchronizer wrappers,
-# whose first stage must not be timed against the other clock.
-set groups [list -group [get_clocks clk]]
+# Data passes between a port clock and the core only through the gray-coded FIFO
+# and the synchronizer wrappers, and no logic joins two port clocks.
+set crossing_limit 2000
 for {set port 0} {$port < $num_gmii} {incr port} {
-  lappend groups -group [get_clocks gmii_rx_clk_$port]
-  lappend groups -group [get_clocks gmii_tx_clk_$port]
+  foreach port_clock [list gmii_rx_clk_$port gmii_tx_clk_$port] {
+    # Below one core period, so gray pointer bits and synchronizer inputs land within one period of either clock.
+    set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks clk] -to [get_clocks $port_clock]
+    # As above, in the other direction.
+    set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks $port_clock] -to [get_clocks clk]
+    # The clocks have no phase relation, so the first synchronizer stage has no hold to meet.
+    set_false_path -hold -from [get_clocks clk] -to [get_clocks $port_clock]
+    # As above, in the other direction.
+    set_false_path -hold -from [get_clocks $port_clock] -to [get_clocks clk]
+  }
 }
-set_clock_groups -asynchronous {*}$groups
 
 # CORE PORTS
 set core_inputs [get_ports {rst_n s_axis_tvalid s_axis_tdata[*] s_axis_tkeep[*] s_axis_tlast
