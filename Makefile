@@ -9,6 +9,7 @@ SEED ?= 1
 include tools/tools.mk
 
 TOP_F := rtl/rsp_top.f
+TB_F := dv/tb/tb.f
 CHK_F := rtl/rsp_chk.f
 LINT_CFG := rtl/rsp_lint.vlt
 VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique
@@ -17,7 +18,7 @@ export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
 	test-verilator elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
-	tc-accuracy oc-accuracy failover reconfig clean
+	tc-accuracy oc-accuracy failover reconfig pnr pnr-units equiv netlist-test netlist-reset signoff clean
 
 ci: lint test elab servo-model mutants
 
@@ -130,6 +131,52 @@ reconfig:
 # SYNTHESIS (outside CI)
 synth:
 	bash tools/synth.sh
+
+# LAYOUT AND SIGN-OFF (outside CI)
+# The flow runs on NUM_CORES cores, and a unit is laid out alone with LAYOUT_TOP=NAME.
+NUM_CORES ?= 4
+LAYOUT_TOP ?= rsp_top
+LAYOUT_NETLIST ?= $(BUILD)/synth/rsp_top_net.v
+ROUTED_NETLIST = $(BUILD)/pnr/$(LAYOUT_TOP)/results/asap7/$(LAYOUT_TOP)/base/6_final.v
+export NUM_CORES LAYOUT_TOP LAYOUT_NETLIST
+
+$(LAYOUT_NETLIST):
+	bash tools/synth.sh
+
+pnr: $(LAYOUT_NETLIST)
+	$(PNR_RUN)
+	python3 syn/check_layout.py $(BUILD)/pnr/$(LAYOUT_TOP) --design $(LAYOUT_TOP) \
+		| tee $(BUILD)/pnr/$(LAYOUT_TOP)/check.txt
+
+equiv:
+	$(EQUIV_RUN) $(ROUTED_NETLIST) routed
+
+# NETLIST SIMULATION (outside CI)
+# Synthesis's netlist with the PDK's cell models and the macro models of syn/models.
+NETLIST_TEST ?= tc_sync_bad_fcs
+NETLIST_SEED ?= 1
+NETLIST_NODES ?= 1
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+MACRO_MODELS = $(sort $(wildcard syn/models/*.sv))
+RTL_PACKAGES = $(shell grep -E '_pkg\.sv$$' $(TOP_F))
+NETLIST_SOURCES = $(RTL_PACKAGES) $(CELL_MODELS) $(MACRO_MODELS) $(LAYOUT_NETLIST)
+
+netlist-test: $(LAYOUT_NETLIST)
+	mkdir -p $(BUILD)/netlist
+	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) -f $(TB_F) --top tb_top -GNUM_NODES=$(NETLIST_NODES) +test=$(NETLIST_TEST) \
+		+seed=$(NETLIST_SEED) --seed $(NETLIST_SEED) +rundir=$(BUILD)/netlist/$(NETLIST_TEST) \
+		| tee $(BUILD)/netlist/$(NETLIST_TEST).log
+	grep -q "TEST $(NETLIST_TEST) PASSED" $(BUILD)/netlist/$(NETLIST_TEST).log
+	! grep -q "TEST $(NETLIST_TEST) FAILED" $(BUILD)/netlist/$(NETLIST_TEST).log
+
+netlist-reset: $(LAYOUT_NETLIST)
+	mkdir -p $(BUILD)/netlist
+	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) syn/tests/rsp_netlist_reset_tb.sv \
+		--top rsp_netlist_reset_tb | tee $(BUILD)/netlist/reset.log
+	grep -Eq '^1 passed, 0 failed' $(BUILD)/netlist/reset.log
+
+signoff: pnr equiv netlist-test netlist-reset
 
 clean:
 	rm -rf $(BUILD)
