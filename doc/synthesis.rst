@@ -117,13 +117,15 @@ The minimum output delay of the GMII transmit outputs asks for 500 ps of hold at
 PHY, which is margin beyond the 0 ns hold of the GMII specification. These outputs
 leave registers directly, so layout has to add up to about 460 ps of delay on them.
 
-There is one exception. The thirteen clocks are declared asynchronous to each other,
-because data crosses between a GMII domain and the core only through the gray-coded
-FIFO and the level and toggle synchronizers, whose first stage must not be timed
-against the launching clock. No logic joins two GMII clocks. We tried one core period
-as a delay limit on the crossings instead, but the synthesis estimate then applied
-that limit to paths from the GMII ports inside their own domain, so the crossings are
-left unbounded until layout.
+The thirteen clocks have no phase relation. Data crosses between a GMII domain and
+the core only through the gray-coded FIFO and the level and toggle synchronizers,
+and no logic joins two GMII clocks. Every path between the core clock and a port
+clock, in either direction, has a maximum delay of 2,000 ps without clock latency,
+which is under one period of either clock, so the bits of a gray-coded pointer and
+the input of a synchronizer settle within one period of the receiving clock. The
+same paths have no hold check, because the first synchronizer stage samples them
+at an arbitrary phase. These four commands per port clock are the only exceptions
+of the SDC.
 
 Results
 -------
