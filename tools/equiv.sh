@@ -57,21 +57,38 @@ cp "$netlist" "$inputs/net.v"
 cp -r "$stages" "$inputs/stages"
 
 # JOB
-# Several clocks, so the pulse guard is off and the crossings stay with the timing constraints.
+# Where the reference holds an unknown that the RTL leaves open, the netlist may take any value there.
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; then
+  golden_x=dont_care
+fi
+# Synthesis sets registers that no reset sets to constants, so both designs are compared after
+# the resets of the specification. Several clocks, so the pulse guard is off.
 lib_list="$(printf "'in/libs/%s', " $(cd "$inputs/libs" && ls))"
+clock_list="'clk'"
+reset_list="rst_n: 0"
+for port in 0 1 2 3 4 5; do
+  clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
+  reset_list+=", 'gmii_rx_rst_n[$port]': 0, 'gmii_tx_rst_n[$port]': 0"
+done
 cat > "$work/job.yaml" <<JOB
-input_paths: [['in/ref.v', 'in/ref.v.boxes'], ['in/net.v', 'in/ref.v.boxes']]
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: 'rsp_top'
 verilog_design2_top: 'rsp_top'
 liberty_files: [${lib_list%, }]
-mode: replace
-golden_x: ${GOLDEN_X:-free}
+mode: reset
+reset: {$reset_list}
+reset_cycles: 4
+golden_x: $golden_x
 coarse_cells: true
-clock: ['clk', 'gmii_rx_clk', 'gmii_tx_clk']
+clock: [$clock_list]
 control_rule: off
 hints: ['in/stages']
 threads: ${NPROC:-2}
 budget_wall_s: ${EQUIV_BUDGET:-3600}
+budget_rss_gb: ${EQUIV_MEMORY_GB:-8}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
