@@ -130,7 +130,7 @@ of the SDC.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included). The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -138,21 +138,23 @@ The figures below were measured by ``make synth`` on the RTL of the current tree
    * - Item
      - Result
    * - core clock, worst slack by the layout estimate
-     - +1 ps (the peer delay unit's arithmetic stage)
+     - -70 ps on the reset port ``gmii_tx_rst_n[5]`` into the first stages of its transmit FIFO synchronizers (see below), +15 ps on the worst core path (the peer delay unit's arithmetic stage)
    * - core clock, worst slack of the netlist before buffering
-     - -2,508 ps (the read address of the queue's next-pointer RAM, 33 loads on 32 rows of macros)
+     - -2,492 ps (the read address of the queue's next-pointer RAM, 33 loads on 32 rows of macros)
    * - GMII receive clocks, worst slack of the netlist
-     - +948 ps
+     - +618 ps
    * - GMII transmit clocks, worst slack of the netlist
-     - +2,563 ps
+     - +1,624 ps
    * - standard cells
-     - 455,548 cells, 120,771 of them registers
+     - 444,491 cells, 120,771 of them registers
    * - total area with macros
-     - 229,637 um\ :sup:`2`
+     - 229,221 um\ :sup:`2`
    * - macros
      - 143 (``fakeram7_2048x39``, ``fakeram_256x64``, ``fakeregfile_128x64``)
 
 The estimate is sensitive to small changes of the RTL. Runs on nearly the same RTL gave a worst estimate between +1 ps and +54 ps, each time on a different path, so the margin is small.
+
+The estimate binds every path into the first stage of a synchronizer by the 2,000 ps crossing limit, also the path from the port's own reset, which belongs to the receiving clock. That gives the -70 ps above. The static timing of layout applies the limit to the paths between the two clocks alone. The two tables below were measured before the crossing limits were added (455,548 cells, a worst estimate of +1 ps).
 
 ``make synth`` groups the failing netlist paths by start and end register (``violator_groups.txt``, beside the netlist). A group counts as fan-out when it meets the clock once every stage that drives eight or more loads, and the stage behind it, takes at most 150 ps, which is what a buffer tree gives it. The other groups are depth paths. Of the 147 groups, 72 are depth paths. We list the worst depth path of each unit, with its slack in the netlist and with its heavy stages taken at 150 ps.
 
