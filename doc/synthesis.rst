@@ -235,3 +235,82 @@ Fan-out nets are left to layout buffering. The heaviest are these.
      - -367
 
 ``make synth`` also writes the area of every unit instance (``units.txt``) and the worst paths into, out of and inside each unit (``unit_paths.txt``) beside the netlist.
+
+Layout
+------
+
+We lay out synthesis's netlist of the whole ``rsp_top`` with the stock OpenROAD flow
+scripts on ASAP7. ``make pnr`` runs the flow with the settings of ``syn/layout.mk``
+and the constraints of ``syn/rsp_top.sdc``, then ``syn/check_layout.py``. The check
+reads the flow's reports and fails on negative setup or hold slack of any clock at
+either corner, on a clock period other than the specification's, on a router DRC
+violation or an unrouted net, and on a missing report or report section. The tools
+that run each step are listed in the tools folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
+   * - core
+     - 50 % utilization, square, 684 um on a side
+   * - macros
+     - 143, placed by the flow's macro placer with a halo of 2 um
+   * - placement density
+     - 0.60
+
+The RAM macros have one Liberty file each, which serves both corners, and an
+abstract without layout, so their cells stay empty in the GDS. The reset ports
+drive their registers without buffers until placement, so they are left untimed
+in the floorplan step alone and are timed again from placement on. At the end of
+the flow ``syn/layout_signoff.tcl`` writes ``6_signoff.rpt`` beside the flow's
+reports: the worst setup and hold slack of each clock at each corner, the cell and
+macro counts and areas, the utilization and the count of unrouted nets.
+
+Results
+~~~~~~~
+
+One run of ``make pnr`` on the whole top was started on the tree of the layout
+commit. It did not reach global routing before the time set for this work ran
+out, so the figures below are those of the flow's own repair steps at the last
+stage reached, and the sign-off report was not written. An earlier run on the same
+netlist was ended by the machine running out of memory during global placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item (``make pnr``)
+     - Result
+   * - standard cells from synthesis, macros
+     - 444,491 cells, 143 macros
+   * - design area after placement
+     - 237,248 um\ :sup:`2`, 51 % of the core
+   * - core clock setup after placement, ideal clocks, before repair
+     - -385 ps (``rst_n`` into the bank enables of the shared buffer), -119 ps between registers (a reader's length into a bank enable)
+   * - core clock setup after placement and repair
+     - +44 ps
+   * - GMII clocks setup after placement
+     - +3,082 ps or more on every port clock
+   * - clock crossings after placement
+     - +275 ps against the 2,000 ps limit (the receive FIFO of port 2 into the MAC's lost-frame count)
+   * - setup after the clock tree and its repair
+     - -12 ps worst
+   * - hold after the clock tree, before repair
+     - -574 ps worst, 104,913 endpoints failing
+   * - hold after 112,203 hold buffers
+     - -28 ps worst, -384 ns in total
+   * - routing, router DRC, unrouted nets, sign-off report
+     - not reached
+
+The hold misses come from the constraints of the ports. Every core input has a
+minimum delay of 100 ps against the clock at the port, while the core clock tree
+(109,980 sinks) adds 416 ps to 669 ps of latency at the registers, with 254 ps of
+skew, and every clock carries 50 ps of uncertainty for hold as well. The worst end before repair is the input register
+of ``s_axis_tdata`` in the host unit, and ``rst_n`` reaches every register of the
+core through its reset logic. The hold repair stopped at its buffer limit.
+
+Not run: routing, the sign-off report, the equivalence check of a routed netlist,
+a layout unit by unit, and a layout of the tree with the depth-path fixes of the
+other branches.
