@@ -148,8 +148,12 @@ pnr: $(LAYOUT_NETLIST)
 	python3 syn/check_layout.py $(BUILD)/pnr/$(LAYOUT_TOP) --design $(LAYOUT_TOP) \
 		| tee $(BUILD)/pnr/$(LAYOUT_TOP)/check.txt
 
+# Synthesis's netlist is checked alone with EQUIV_NETLIST=$(BUILD)/synth/rsp_top_net.v EQUIV_NAME=synth.
+EQUIV_NETLIST ?= $(ROUTED_NETLIST)
+EQUIV_NAME ?= routed
+
 equiv:
-	$(EQUIV_RUN) $(ROUTED_NETLIST) routed
+	$(EQUIV_RUN) $(EQUIV_NETLIST) $(EQUIV_NAME)
 
 # NETLIST SIMULATION (outside CI)
 # Synthesis's netlist with the PDK's cell models and the macro models of syn/models.
