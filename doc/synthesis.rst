@@ -272,11 +272,13 @@ macro counts and areas, the utilization and the count of unrouted nets.
 Results
 ~~~~~~~
 
-One run of ``make pnr`` on the whole top was started on the tree of the layout
-commit. It did not reach global routing before the time set for this work ran
-out, so the figures below are those of the flow's own repair steps at the last
-stage reached, and the sign-off report was not written. An earlier run on the same
-netlist was ended by the machine running out of memory during global placement.
+One run of ``make pnr`` on the whole top was made on the tree of the layout commit,
+with the netlist of ``make synth`` and the crossing limits. Detailed routing had
+not ended when the time set for this work ran out, so the figures below are those
+of the flow's reports and repair steps up to global routing, on estimated wires,
+and the sign-off report was not written. The flow times both corners in each of
+these steps and reports the worse of the two. An earlier run on the same RTL was
+ended by the machine running out of memory during global placement.
 
 .. list-table::
    :header-rows: 1
@@ -285,32 +287,68 @@ netlist was ended by the machine running out of memory during global placement.
      - Result
    * - standard cells from synthesis, macros
      - 444,491 cells, 143 macros
-   * - design area after placement
-     - 237,248 um\ :sup:`2`, 51 % of the core
    * - core clock setup after placement, ideal clocks, before repair
      - -385 ps (``rst_n`` into the bank enables of the shared buffer), -119 ps between registers (a reader's length into a bank enable)
-   * - core clock setup after placement and repair
-     - +44 ps
-   * - GMII clocks setup after placement
-     - +3,082 ps or more on every port clock
-   * - clock crossings after placement
-     - +275 ps against the 2,000 ps limit (the receive FIFO of port 2 into the MAC's lost-frame count)
-   * - setup after the clock tree and its repair
-     - -12 ps worst
    * - hold after the clock tree, before repair
      - -574 ps worst, 104,913 endpoints failing
-   * - hold after 112,203 hold buffers
-     - -28 ps worst, -384 ns in total
-   * - routing, router DRC, unrouted nets, sign-off report
+   * - after the clock tree and its repair
+     - setup -12 ps (2 endpoints), hold -15 ps worst, 44,712 endpoints failing
+   * - core clock setup after global routing and repair
+     - +70 ps, shortest period met 2,430 ps (412 MHz)
+   * - GMII receive and transmit clocks setup after global routing
+     - +4,065 ps and +3,098 ps worst
+   * - hold after global routing and repair
+     - -0.06 ps worst, 3 endpoints failing (write data registers of the counter RAM's macro rows into the macro)
+   * - cells after global routing
+     - 718,960, with the taps and the hold buffers of both repairs
+   * - area after global routing
+     - 84,157 um\ :sup:`2` of standard cells and 168,576 um\ :sup:`2` of macros, 54.7 % of the core of 462,356 um\ :sup:`2`
+   * - global route wire length
+     - 5.24 m
+   * - detailed routing, router DRC, unrouted nets, sign-off report
      - not reached
 
-The hold misses come from the constraints of the ports. Every core input has a
-minimum delay of 100 ps against the clock at the port, while the core clock tree
-(109,980 sinks) adds 416 ps to 669 ps of latency at the registers, with 254 ps of
-skew, and every clock carries 50 ps of uncertainty for hold as well. The worst end before repair is the input register
-of ``s_axis_tdata`` in the host unit, and ``rst_n`` reaches every register of the
-core through its reset logic. The hold repair stopped at its buffer limit.
+The hold repair carries most of the work. The worst end after the clock tree is the
+input register of ``s_axis_tdata`` in the host unit. Every core input has a minimum
+delay of 100 ps against the clock at the port, while the core clock tree (109,980
+sinks) adds 416 ps to 669 ps of latency at the registers, and ``rst_n`` reaches
+every register of the core through its reset logic. Between registers the tree's
+skew of 254 ps and the 50 ps of uncertainty, which holds for hold checks too, ask
+for padding on short paths. The repair after the clock tree stopped at its limit
+of hold buffers, and the repair after global routing brought hold to -0.06 ps.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+The simulations run synthesis's netlist with the PDK's cell models, without
+their timing, and the macro models of ``syn/models``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - ``tc_sync_bad_fcs``, one switch whose ring ports carry twelve Syncs through the transparent clock, three of them with a bad FCS
+     - ``make netlist-test``
+     - passed in 3 min 17 s
+   * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
+     - ``make netlist-reset``
+     - fails: ``m_axis_tlast`` is unknown in all 6,000 checks, every other control output is known
+   * - synthesis's netlist against the RTL, after the resets
+     - ``make equiv EQUIV_NETLIST=... EQUIV_NAME=synth``
+     - not finished within the time set for this work
+   * - the routed netlist against the RTL
+     - ``make equiv``
+     - not run, no routed netlist
+
+The same reset testbench on the RTL also leaves ``m_axis_tlast`` unknown. It is
+driven from the storage of the host unit's transmit FIFO, which has no reset, so
+it stays unknown until the first beat to the host has been written. A first
+equivalence job that named no reset ended without an answer after 47 minutes,
+because synthesis had turned registers that no reset sets into constants.
 
 Not run: routing, the sign-off report, the equivalence check of a routed netlist,
-a layout unit by unit, and a layout of the tree with the depth-path fixes of the
-other branches.
+a layout unit by unit, a netlist run of ``ring_sync`` (four switches, stopped to
+leave memory for the layout), and a layout of the tree with the
+depth-path fixes of the other branches, whose merge conflicted in the mutant table.
