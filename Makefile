@@ -133,7 +133,7 @@ synth:
 	bash tools/synth.sh
 
 # LAYOUT AND SIGN-OFF (outside CI)
-# The flow runs on NUM_CORES cores, and a unit is laid out alone with LAYOUT_TOP=NAME.
+# The flow runs on NUM_CORES cores.
 NUM_CORES ?= 4
 LAYOUT_TOP ?= rsp_top
 LAYOUT_NETLIST ?= $(BUILD)/synth/rsp_top_net.v

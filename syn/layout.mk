@@ -1,5 +1,3 @@
-# Layout of rsp_top, or of one unit by LAYOUT_TOP, on ASAP7 with the stock flow.
-
 syn_dir := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
