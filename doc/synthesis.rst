@@ -273,12 +273,14 @@ Results
 ~~~~~~~
 
 One run of ``make pnr`` on the whole top was made on the tree of the layout commit,
-with the netlist of ``make synth`` and the crossing limits. Detailed routing had
-not ended when the time set for this work ran out, so the figures below are those
-of the flow's reports and repair steps up to global routing, on estimated wires,
-and the sign-off report was not written. The flow times both corners in each of
-these steps and reports the worse of the two. An earlier run on the same RTL was
-ended by the machine running out of memory during global placement.
+with the netlist of ``make synth`` and the crossing limits. It took 87 minutes on
+four cores of a shared machine. Detailed routing ended with router DRC violations,
+and the final step stopped because extraction refuses a layout with shorts, so the
+sign-off report was not written and ``make pnr`` fails. The timing figures below
+are those of the flow's reports and repair steps up to global routing, on estimated
+wires. The flow times both corners in each of these steps and reports the worse of
+the two. An earlier run on the same RTL was ended by the machine running out of
+memory during global placement.
 
 .. list-table::
    :header-rows: 1
@@ -305,8 +307,12 @@ ended by the machine running out of memory during global placement.
      - 84,157 um\ :sup:`2` of standard cells and 168,576 um\ :sup:`2` of macros, 54.7 % of the core of 462,356 um\ :sup:`2`
    * - global route wire length
      - 5.24 m
-   * - detailed routing, router DRC, unrouted nets, sign-off report
-     - not reached
+   * - detailed routing
+     - 674,796 nets, 4.18 m of wire, 5.54 million vias
+   * - router DRC violations after four rounds
+     - 4,329, of them 3,930 on M4, mostly spacing, end-of-line and shorts where pins beside the register file macros are hemmed in
+   * - extraction, timing on routed wires, unrouted nets, sign-off report
+     - not reached, extraction refused 783 faults of the layout
 
 The hold repair carries most of the work. The worst end after the clock tree is the
 input register of ``s_axis_tdata`` in the host unit. Every core input has a minimum
@@ -316,6 +322,10 @@ every register of the core through its reset logic. Between registers the tree's
 skew of 254 ps and the 50 ps of uncertainty, which holds for hold checks too, ask
 for padding on short paths. The repair after the clock tree stopped at its limit
 of hold buffers, and the repair after global routing brought hold to -0.06 ps.
+
+The router faults gather in the narrow channels between the register file macros
+of the queue's next-pointer RAM, the counter RAMs of the register block and the
+shared buffer, which the macro placer set 2 um apart by their halo.
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -348,7 +358,7 @@ it stays unknown until the first beat to the host has been written. A first
 equivalence job that named no reset ended without an answer after 47 minutes,
 because synthesis had turned registers that no reset sets into constants.
 
-Not run: routing, the sign-off report, the equivalence check of a routed netlist,
+Not run: the sign-off report, the equivalence check of a routed netlist,
 a layout unit by unit, a netlist run of ``ring_sync`` (four switches, stopped to
 leave memory for the layout), and a layout of the tree with the
 depth-path fixes of the other branches, whose merge conflicted in the mutant table.
