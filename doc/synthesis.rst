@@ -314,6 +314,49 @@ memory during global placement.
    * - extraction, timing on routed wires, unrouted nets, sign-off report
      - not reached, extraction refused 783 faults of the layout
 
+Because extraction refused the layout, we ran the sign-off script of ``make pnr``
+(``syn/layout_signoff.tcl``) by hand on the routed database of the same run, with
+wire loads estimated from placement instead of extracted ones. These figures are
+estimates, not sign-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Clock
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - WC
+     - ``clk`` (2,500 ps)
+     - +368
+     - +7.5
+   * - WC
+     - GMII receive (8,000 ps), worst port
+     - +1,305 (port 5)
+     - +42.9 (port 0)
+   * - WC
+     - GMII transmit (8,000 ps), worst port
+     - +1,544 (port 2)
+     - +55.0 (port 0)
+   * - BC
+     - ``clk`` (2,500 ps)
+     - +1,161
+     - -14.3
+   * - BC
+     - GMII receive (8,000 ps), worst port
+     - +1,649 (port 5)
+     - -7.5 (port 2)
+   * - BC
+     - GMII transmit (8,000 ps), worst port
+     - +1,791 (port 2)
+     - -0.8 (port 0)
+
+The setup figures of the GMII clocks include the crossings into them, measured
+against the 2,000 ps limit. On the same database the script counts 658,045
+standard cells (82,381 um\ :sup:`2`, taps and fill left out), 143 macros
+(168,576 um\ :sup:`2`), 54.3 % utilization of the 462,356 um\ :sup:`2` core,
+and no net without wires.
+
 The hold repair carries most of the work. The worst end after the clock tree is the
 input register of ``s_axis_tdata`` in the host unit. Every core input has a minimum
 delay of 100 ps against the clock at the port, while the core clock tree (109,980
