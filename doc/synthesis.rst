@@ -391,9 +391,9 @@ their timing, and the macro models of ``syn/models``.
    * - synthesis's netlist against the RTL, after the resets
      - ``make equiv EQUIV_NETLIST=... EQUIV_NAME=synth``
      - not finished within the time set for this work
-   * - the routed netlist against the RTL
+   * - the routed netlist of the layout run against the RTL, after the resets
      - ``make equiv``
-     - not run, no routed netlist
+     - not finished within the time set for this work
 
 The same reset testbench on the RTL also leaves ``m_axis_tlast`` unknown. It is
 driven from the storage of the host unit's transmit FIFO, which has no reset, so
@@ -401,7 +401,7 @@ it stays unknown until the first beat to the host has been written. A first
 equivalence job that named no reset ended without an answer after 47 minutes,
 because synthesis had turned registers that no reset sets into constants.
 
-Not run: the sign-off report, the equivalence check of a routed netlist,
+Not run: the sign-off report, a finished equivalence check,
 a layout unit by unit, a netlist run of ``ring_sync`` (four switches, stopped to
 leave memory for the layout), and a layout of the tree with the
 depth-path fixes of the other branches, whose merge conflicted in the mutant table.
