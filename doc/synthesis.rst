@@ -385,12 +385,15 @@ their timing, and the macro models of ``syn/models``.
    * - ``tc_sync_bad_fcs``, one switch whose ring ports carry twelve Syncs through the transparent clock, three of them with a bad FCS
      - ``make netlist-test``
      - passed in 3 min 17 s
+   * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
+     - ``make netlist-test NETLIST_TEST=ring_sync NETLIST_NODES=4``
+     - passed in 9 min 39 s
    * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
      - fails: ``m_axis_tlast`` is unknown in all 6,000 checks, every other control output is known
    * - synthesis's netlist against the RTL, after the resets
      - ``make equiv EQUIV_NETLIST=... EQUIV_NAME=synth``
-     - not finished within the time set for this work
+     - not equivalent after 50 min: the first difference is at the write data pin ``wd_in[0]`` of a macro of the queue's pool RAM in the first cycle after the resets
    * - the routed netlist of the layout run against the RTL, after the resets
      - ``make equiv``
      - not finished within the time set for this work
@@ -400,8 +403,10 @@ driven from the storage of the host unit's transmit FIFO, which has no reset, so
 it stays unknown until the first beat to the host has been written. A first
 equivalence job that named no reset ended without an answer after 47 minutes,
 because synthesis had turned registers that no reset sets into constants.
+The difference of the second job lies at a macro pin driven by logic that no
+reset sets, where synthesis took such registers to power up as constants. It was
+not traced further, so the check does not pass.
 
 Not run: the sign-off report, a finished equivalence check,
-a layout unit by unit, a netlist run of ``ring_sync`` (four switches, stopped to
-leave memory for the layout), and a layout of the tree with the
+a layout unit by unit, and a layout of the tree with the
 depth-path fixes of the other branches, whose merge conflicted in the mutant table.
