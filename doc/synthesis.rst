@@ -403,9 +403,10 @@ driven from the storage of the host unit's transmit FIFO, which has no reset, so
 it stays unknown until the first beat to the host has been written. A first
 equivalence job that named no reset ended without an answer after 47 minutes,
 because synthesis had turned registers that no reset sets into constants.
-The difference of the second job lies at a macro pin driven by logic that no
-reset sets, where synthesis took such registers to power up as constants. It was
-not traced further, so the check does not pass.
+The second job found its difference at a macro pin in the first cycle after the
+resets. Synthesis took 2,103 register bits that no reset sets to power up as
+constants, which may explain it, but the difference was not traced, so the check
+does not pass.
 
 Not run: the sign-off report, a finished equivalence check,
 a layout unit by unit, and a layout of the tree with the
