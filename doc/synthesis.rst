@@ -396,7 +396,7 @@ their timing, and the macro models of ``syn/models``.
      - not equivalent after 50 min: the first difference is at the write data pin ``wd_in[0]`` of a macro of the queue's pool RAM in the first cycle after the resets
    * - the routed netlist of the layout run against the RTL, after the resets
      - ``make equiv``
-     - not finished within the time set for this work
+     - not equivalent after 24 min, with the same first difference
 
 The same reset testbench on the RTL also leaves ``m_axis_tlast`` unknown. It is
 driven from the storage of the host unit's transmit FIFO, which has no reset, so
@@ -408,6 +408,6 @@ resets. Synthesis took 2,103 register bits that no reset sets to power up as
 constants, which may explain it, but the difference was not traced, so the check
 does not pass.
 
-Not run: the sign-off report, a finished equivalence check,
+Not run: the sign-off report,
 a layout unit by unit, and a layout of the tree with the
 depth-path fixes of the other branches, whose merge conflicted in the mutant table.
