@@ -408,6 +408,6 @@ resets. Synthesis took 2,103 register bits that no reset sets to power up as
 constants, which may explain it, but the difference was not traced, so the check
 does not pass.
 
-Not run: the sign-off report,
-a layout unit by unit, and a layout of the tree with the
-depth-path fixes of the other branches, whose merge conflicted in the mutant table.
+Not run: the sign-off report, a layout unit by unit, and a layout of the tree with
+the depth-path fixes of the other branches, whose merge conflicted in the mutant
+table.
