@@ -11,8 +11,6 @@ Features not built yet
 
    * - Feature
      - State
-   * - supervision frame reception
-     - Received supervision frames are forwarded, counted and passed to the host, but the switch keeps no node table of its own and checks no life of other nodes. The host must do it.
    * - coverage measurement, place and route, equivalence check, netlist simulation
      - Not run yet.
 
@@ -44,20 +42,8 @@ Weaknesses
      - Reason
    * - A frame whose receive reset is first sampled at the receive clock edge right after its SFD edge, or whose preamble begins during a receive reset or the flush after it, is ignored and counted nowhere.
      - The receiver has not started the frame, so the core never learns of it. Frames lost later in their first 100 ns count ``RX_RESET_LOST``.
-   * - A frame cut on the wire by a transmit reset, and a frame still whole in the port's transmit FIFO at that reset, are counted in no counter.
-     - ``TX_RESET_DROP`` counts only frames taken from the queues during the reset. The other two are held by the port side, which is in reset and gives no event for them.
-   * - When more than four end-time decisions wait for another copy's end at once, the fifth loses its waiting ports.
-     - Forwarding has four parking slots. Only a QuadBox makes decisions wait, and there at most three wait at once by the argument of the forwarding design note, section Credits, grants and copies. The bound is argued, not shown by a test, and the unit testbench of parked decisions shows only what happens to a fifth.
-   * - In a QuadBox, a frame that comes back round the other ring while its first copy is still being received is cut through once more to the port of that first copy, and a Sync or Announce that comes back round the other ring is sent once back into the ring it came from.
-     - The ingress port of a copy becomes firm in the duplicate table only at its good end, and Sync and Announce never mark it. The extra copy is removed by the next node that has seen the frame or by its source. The rule is written in the interface specification, section Forwarding in QuadBox mode.
-   * - The QuadBox rules are covered by the forwarding unit testbench (``dv/unit/fwd``) and one top-level smoke test on a single switch (``quadbox_smoke``). Transparent-clock figures of Syncs crossing rings and the latency of ring-to-other-ring copies under load have not been measured.
-     - The model-checked ring tests of the QuadBox are written separately. ``quadbox_smoke`` checks the idle cut-through bound of one 1,500-byte frame into the other ring, and ``make latency`` has not been run with QuadBox copies.
    * - A source learned while all four ways of its set are taken is not stored, so its frames are not removed as originator's and unicasts to it go on round the ring.
      - Live entries are never evicted. ``PROXY_OVERFLOW`` counts the case. The duplicate table still stops the frames the RedBox sent from being sent twice out of a port.
-   * - A unicast from the interlink to another proxy node of the pair is still sent into the ring.
-     - Only ring-port records use the proxy lookup. The frame is removed when it comes back to the RedBox.
-   * - An HSR-tagged frame received on a RedBox interlink is dropped and counted nowhere.
-     - The interface specification lists it as dropped. A counter for it has not been defined.
    * - The supervision frame layout (SupPath 0, SupVersion 1, TLV types, the source and TLV2 of a RedBox's proxy frames) follows public implementations of IEC 62439-3, not the text of the standard.
      - The standard was not at hand. The choices are listed in the interface specification, section Supervision frames, and are to be confirmed against it.
    * - A RedBox in HSR-PRP mode announces the PRP nodes behind its interlink with TLV1 type 23 in its own frames, while those nodes also send their own PRP supervision frames, which the RedBox forwards into the ring.
@@ -68,41 +54,31 @@ Weaknesses
      - A frame admitted under the quota is never cut for the quota.
    * - Peer delay frames on HSR ring ports carry an HSR tag, and received tagged or untagged ones are both accepted.
      - We read IEC 62439-3 Annex A as keeping the tag on PTP messages in the ring. A peer that expects untagged peer delay frames on ring ports would drop ours, and the choice is to be confirmed against the standard.
-   * - The clockIdentity of each port comes from the node address of the port's active set, so both ring ports of a node share it and differ only in portNumber.
-     - There is no clock identity register yet. A commit that changes the node address changes the identity, and the exchange in flight is then missed.
-   * - A Pdelay_Resp_Follow_Up is matched by sequenceId and requestingPortIdentity only, not by the sourcePortIdentity of the Pdelay_Resp it follows, and a second responder on the link is not detected.
-     - Keeping the responder's identity would cost 80 flops per port. A link with two responders gives wrong samples instead of the fault that IEEE 1588 asks to report.
    * - The metadata word of a generated Pdelay_Resp holds the low 48 bits of the request's residence time, and its PTP receive time is zero.
      - The unit keeps only the 48 bits the rewriter uses. The PTP record that the host classifier writes for the frame is therefore meaningless, and no PTP unit may use records of port 6 generator frames.
-   * - The step converter's unit testbench never puts a Follow_Up in the same cycle as the tick that expires its Sync, so the rule that the Follow_Up wins in that cycle is not checked.
-     - The tick phase is internal to the unit. A version of the unit in which the timeout wins passes the testbench.
-   * - The formal proofs of duplicate discard, forwarding and the queues are bounded, not complete. They run at small sizes, and the duplicate-table and queue runs restrict keys and egress ports.
-     - Induction does not close on these units without invariants over their RAM contents and linked lists, and the bounded runs grow too slow past the depths given in the verification document, section Formal proofs. Only the commit logic is proved by induction.
+   * - The formal proofs of the host-once rule of duplicate discard, of forwarding and of the queues are bounded, not complete. They run at small sizes, and the duplicate-table and queue runs restrict keys and egress ports.
+     - Induction closes only for the commit logic and the duplicate table's first-copy rule. The others need invariants that are not written: a bound on the age of every stored entry over the walk's period, the queues' linked lists, and the frame contexts and parked decisions of forwarding. abc pdr ran 720 s on the queue and forwarding harnesses without a result. The bounded runs grow too slow past the depths given in the verification document, section Formal proofs.
    * - The forwarding and duplicate-table proofs read stand-ins for the proxy node table and the set hash, so they say nothing about the lookup results of the real table or the spread of the real hash.
      - The stand-ins allow every result of the modules they replace, so the safety properties proved with them hold for the real modules. The table's own rules rest on its unit testbench and bound checker.
-   * - The queue proof ``queue:once`` is bounded at 13 cycles, of which the first five hold the reset and the pool initialization, and ``dupdisc:first_copy`` at 23 cycles.
-     - Deeper runs did not finish within the 420 s limit of ``make formal`` with two tasks at once on a loaded machine.
+   * - The queue proof ``queue:once`` is bounded at 15 cycles, of which the first five hold the reset and the pool initialization.
+     - A run to 16 cycles took 240 s alone on a loaded machine, too close to the 420 s limit of ``make formal`` with three tasks at once.
    * - The forwarding proof uses a duplicate table reduced to its response rules, so it shows no copy goes twice out one port for one buffered frame, not across the copies of one frame that arrive on both ring ports.
      - Forwarding and the duplicate table together were too large for the prover within the time of ``make formal``. Across copies the rule rests on the duplicate-table proofs and the simulation checkers.
    * - The drain check of the queues uses readers that are ready in every cycle, and no proof covers a reader that stalls forever.
      - Losing nothing is a liveness property. The bound of 40 cycles without an enqueue only fits a pool of four entries.
-   * - The port-disable boundary of the interface specification (a frame counts as being sent from the cycle its egress reader takes it, 270 to 430 ns before the last byte of the frame ahead) was measured by a probe run, not by a committed test.
-     - ``commit_every_tx_cycle`` checks that every frame behind is either sent whole or counted, which holds on either side of the window, but not where the window lies.
    * - The bound of 64 cycles within which a woken parked decision is asked again is checked by an assertion of the forwarding checker in simulation, not proved.
      - A full request queue under heavy load could in principle stretch it. The worst wait seen in the unit tests is 6 cycles.
-   * - With two QuadBoxes on the same two rings and a link broken in one ring, a frame that one QuadBox's host sends into the other ring is lost to the nodes that only the sender itself could reach across the break (``quadbox_r4``).
-     - The frame enters the broken ring only through the other QuadBox, and its copy that comes round to the sender is removed there as its own. The host chooses one ring for each frame. Whether a QuadBox's host frames should go into both rings, or its own frames be passed on when they come back from the other ring, is open. ``quadbox_r4`` leaves these frames out of its count at the cut-off node and still checks them port by port against the model.
-   * - The time base checks the nanoseconds of a set against 10^9 on the ``TIME_SET`` register, not on the value of a servo step, so a Sync with a malformed originTimestamp (nanoseconds of 10^9 or more) can be loaded by the first acquisition unchecked.
-     - The servo takes the origin as received. A bad value in the software register rejects the step instead, and the next sample retries.
-   * - A software time set while the servo runs flushes only the samples that have not reached the loop stage. Slews already past it still go out after the set.
-     - The flush covers the offset pipeline and the held sample, which is what the first-acquisition rule needs.
-   * - No test has a QuadBox become grandmaster.
-     - Its generator sends to each pair with a MASTER ring port, which ``bmc_ring`` shows for an HSR node on both pairs.
-   * - The reconfiguration run offers 80 to 83 % load on every link, but the links were 67 to 75 % busy on average over the eight base seeds of ``make reconfig``.
-     - A port taken out breaks the ring for a while, and a network of two spends part of the time half converted between a ring and a PRP pair, so less traffic crosses the links than is offered. The run did not raise the offered load to make up for it.
-   * - The delivery model of the reconfiguration run treats a standing QuadBox as touched, so no destination at its node or path through it is held to the exactly-once rule, and it allows a frame at the other pair whenever any QuadBox of the network was joined during the frame's window.
-     - The model does not follow paths through a QuadBox. The QuadBox ring tests check those paths against the byte-level model.
+   * - The links of the reconfiguration run were on average 81.7 % busy over all ring links (79.5 % on the ring of four) for seed 11, and 78.6 % (75.7 %) for seed 19 with QuadBox changes. Only seeds 11 and 19 of ``make reconfig`` were run on the current load and delivery model.
+     - Each RedBox interlink gets every frame of the ring, which bounds the share that a node of the ring of four can offer (27.5 %, about 95 % of the interlink's line rate), and a standing QuadBox splits the shares of the networks it joins. The other eight seeds were not run for lack of time.
    * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
-   * - The same seed of ``quadbox_commit`` drew different traffic in different checkouts of one commit: the box's first commit finished at 133.5 µs in some folders and at 142.7 µs in another, on the same RTL and testbench. So a seed does not pin the stimulus of a test exactly.
-     - The cause is not found. Both runs pass with the current model, and the failing one led to the model change listed above.
+   * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
+     - Not reproduced. Two checkouts with different path lengths, and a warm and a cold simulator cache, gave identical stimulus logs (Verification, section Stimulus determinism runs), and no part of the testbench was found to draw from anything but the seed. The cause of the earlier run is not known.
+   * - Every GMII port has its own ``CLOCK_ID``, but the best-master unit, the generator and the servo use that of port 0 only, so a different value on another port changes only that port's peer delay frames.
+     - The identity is committed with each port's set like the node address. IEEE 1588 gives one clock one identity, so software must write the same value to every GMII port.
+   * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
+     - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
+   * - ``unit_pdelay`` and ``unit_proxy`` pass in the simulator and fail in Verilator. In ``unit_pdelay`` the checks of port 4 disagree with the model from its first request on (874 of 555,947 checks). In ``unit_proxy`` the learn counts end two misses and two overflows short (5,872 and 4,794 against 5,874 and 4,796).
+     - Not traced. Both pass in ``make test``, which runs the simulator, so they stay off ``dv/tests/known_issues.txt``.
+   * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
+     - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.

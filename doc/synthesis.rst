@@ -117,18 +117,20 @@ The minimum output delay of the GMII transmit outputs asks for 500 ps of hold at
 PHY, which is margin beyond the 0 ns hold of the GMII specification. These outputs
 leave registers directly, so layout has to add up to about 460 ps of delay on them.
 
-There is one exception. The thirteen clocks are declared asynchronous to each other,
-because data crosses between a GMII domain and the core only through the gray-coded
-FIFO and the level and toggle synchronizers, whose first stage must not be timed
-against the launching clock. No logic joins two GMII clocks. We tried one core period
-as a delay limit on the crossings instead, but the synthesis estimate then applied
-that limit to paths from the GMII ports inside their own domain, so the crossings are
-left unbounded until layout.
+The thirteen clocks have no phase relation. Data crosses between a GMII domain and
+the core only through the gray-coded FIFO and the level and toggle synchronizers,
+and no logic joins two GMII clocks. Every path between the core clock and a port
+clock, in either direction, has a maximum delay of 2,000 ps without clock latency,
+which is under one period of either clock, so the bits of a gray-coded pointer and
+the input of a synchronizer settle within one period of the receiving clock. The
+same paths have no hold check, because the first synchronizer stage samples them
+at an arbitrary phase. These four commands per port clock are the only exceptions
+of the SDC.
 
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included). The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -136,21 +138,23 @@ The figures below were measured by ``make synth`` on the RTL of the current tree
    * - Item
      - Result
    * - core clock, worst slack by the layout estimate
-     - +1 ps (the peer delay unit's arithmetic stage)
+     - -70 ps on the reset port ``gmii_tx_rst_n[5]`` into the first stages of its transmit FIFO synchronizers (see below), +15 ps on the worst core path (the peer delay unit's arithmetic stage)
    * - core clock, worst slack of the netlist before buffering
-     - -2,508 ps (the read address of the queue's next-pointer RAM, 33 loads on 32 rows of macros)
+     - -2,492 ps (the read address of the queue's next-pointer RAM, 33 loads on 32 rows of macros)
    * - GMII receive clocks, worst slack of the netlist
-     - +948 ps
+     - +618 ps
    * - GMII transmit clocks, worst slack of the netlist
-     - +2,563 ps
+     - +1,624 ps
    * - standard cells
-     - 455,548 cells, 120,771 of them registers
+     - 444,491 cells, 120,771 of them registers
    * - total area with macros
-     - 229,637 um\ :sup:`2`
+     - 229,221 um\ :sup:`2`
    * - macros
      - 143 (``fakeram7_2048x39``, ``fakeram_256x64``, ``fakeregfile_128x64``)
 
 The estimate is sensitive to small changes of the RTL. Runs on nearly the same RTL gave a worst estimate between +1 ps and +54 ps, each time on a different path, so the margin is small.
+
+The estimate binds every path into the first stage of a synchronizer by the 2,000 ps crossing limit, also the path from the port's own reset, which belongs to the receiving clock. That gives the -70 ps above. The static timing of layout applies the limit to the paths between the two clocks alone. The two tables below were measured before the crossing limits were added (455,548 cells, a worst estimate of +1 ps).
 
 ``make synth`` groups the failing netlist paths by start and end register (``violator_groups.txt``, beside the netlist). A group counts as fan-out when it meets the clock once every stage that drives eight or more loads, and the stage behind it, takes at most 150 ps, which is what a buffer tree gives it. The other groups are depth paths. Of the 147 groups, 72 are depth paths. We list the worst depth path of each unit, with its slack in the netlist and with its heavy stages taken at 150 ps.
 
@@ -233,3 +237,179 @@ Fan-out nets are left to layout buffering. The heaviest are these.
      - -367
 
 ``make synth`` also writes the area of every unit instance (``units.txt``) and the worst paths into, out of and inside each unit (``unit_paths.txt``) beside the netlist.
+
+Layout
+------
+
+We lay out synthesis's netlist of the whole ``rsp_top`` with the stock OpenROAD flow
+scripts on ASAP7. ``make pnr`` runs the flow with the settings of ``syn/layout.mk``
+and the constraints of ``syn/rsp_top.sdc``, then ``syn/check_layout.py``. The check
+reads the flow's reports and fails on negative setup or hold slack of any clock at
+either corner, on a clock period other than the specification's, on a router DRC
+violation or an unrouted net, and on a missing report or report section. The tools
+that run each step are listed in the tools folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
+   * - core
+     - 50 % utilization, square, 684 um on a side
+   * - macros
+     - 143, placed by the flow's macro placer with a halo of 2 um
+   * - placement density
+     - 0.60
+
+The RAM macros have one Liberty file each, which serves both corners, and an
+abstract without layout, so their cells stay empty in the GDS. The reset ports
+drive their registers without buffers until placement, so they are left untimed
+in the floorplan step alone and are timed again from placement on. At the end of
+the flow ``syn/layout_signoff.tcl`` writes ``6_signoff.rpt`` beside the flow's
+reports: the worst setup and hold slack of each clock at each corner, the cell and
+macro counts and areas, the utilization and the count of unrouted nets.
+
+Results
+~~~~~~~
+
+One run of ``make pnr`` on the whole top was made on the tree of the layout commit,
+with the netlist of ``make synth`` and the crossing limits. It took 87 minutes on
+four cores of a shared machine. Detailed routing ended with router DRC violations,
+and the final step stopped because extraction refuses a layout with shorts, so the
+sign-off report was not written and ``make pnr`` fails. The timing figures below
+are those of the flow's reports and repair steps up to global routing, on estimated
+wires. The flow times both corners in each of these steps and reports the worse of
+the two. An earlier run on the same RTL was ended by the machine running out of
+memory during global placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item (``make pnr``)
+     - Result
+   * - standard cells from synthesis, macros
+     - 444,491 cells, 143 macros
+   * - core clock setup after placement, ideal clocks, before repair
+     - -385 ps (``rst_n`` into the bank enables of the shared buffer), -119 ps between registers (a reader's length into a bank enable)
+   * - hold after the clock tree, before repair
+     - -574 ps worst, 104,913 endpoints failing
+   * - after the clock tree and its repair
+     - setup -12 ps (2 endpoints), hold -15 ps worst, 44,712 endpoints failing
+   * - core clock setup after global routing and repair
+     - +70 ps, shortest period met 2,430 ps (412 MHz)
+   * - GMII receive and transmit clocks setup after global routing
+     - +4,065 ps and +3,098 ps worst
+   * - hold after global routing and repair
+     - -0.06 ps worst, 3 endpoints failing (write data registers of the counter RAM's macro rows into the macro)
+   * - cells after global routing
+     - 718,960, with the taps and the hold buffers of both repairs
+   * - area after global routing
+     - 84,157 um\ :sup:`2` of standard cells and 168,576 um\ :sup:`2` of macros, 54.7 % of the core of 462,356 um\ :sup:`2`
+   * - global route wire length
+     - 5.24 m
+   * - detailed routing
+     - 674,796 nets, 4.18 m of wire, 5.54 million vias
+   * - router DRC violations after four rounds
+     - 4,329, of them 3,930 on M4, mostly spacing, end-of-line and shorts where pins beside the register file macros are hemmed in
+   * - extraction, timing on routed wires, unrouted nets, sign-off report
+     - not reached, extraction refused 783 faults of the layout
+
+Because extraction refused the layout, we ran the sign-off script of ``make pnr``
+(``syn/layout_signoff.tcl``) by hand on the routed database of the same run, with
+wire loads estimated from placement instead of extracted ones. These figures are
+estimates, not sign-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Clock
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - WC
+     - ``clk`` (2,500 ps)
+     - +368
+     - +7.5
+   * - WC
+     - GMII receive (8,000 ps), worst port
+     - +1,305 (port 5)
+     - +42.9 (port 0)
+   * - WC
+     - GMII transmit (8,000 ps), worst port
+     - +1,544 (port 2)
+     - +55.0 (port 0)
+   * - BC
+     - ``clk`` (2,500 ps)
+     - +1,161
+     - -14.3
+   * - BC
+     - GMII receive (8,000 ps), worst port
+     - +1,649 (port 5)
+     - -7.5 (port 2)
+   * - BC
+     - GMII transmit (8,000 ps), worst port
+     - +1,791 (port 2)
+     - -0.8 (port 0)
+
+The setup figures of the GMII clocks include the crossings into them, measured
+against the 2,000 ps limit. On the same database the script counts 658,045
+standard cells (82,381 um\ :sup:`2`, taps and fill left out), 143 macros
+(168,576 um\ :sup:`2`), 54.3 % utilization of the 462,356 um\ :sup:`2` core,
+and no net without wires.
+
+The hold repair carries most of the work. The worst end after the clock tree is the
+input register of ``s_axis_tdata`` in the host unit. Every core input has a minimum
+delay of 100 ps against the clock at the port, while the core clock tree (109,980
+sinks) adds 416 ps to 669 ps of latency at the registers, and ``rst_n`` reaches
+every register of the core through its reset logic. Between registers the tree's
+skew of 254 ps and the 50 ps of uncertainty, which holds for hold checks too, ask
+for padding on short paths. The repair after the clock tree stopped at its limit
+of hold buffers, and the repair after global routing brought hold to -0.06 ps.
+
+The router faults gather in the narrow channels between the register file macros
+of the queue's next-pointer RAM, the counter RAMs of the register block and the
+shared buffer, which the macro placer set 2 um apart by their halo.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+The simulations run synthesis's netlist with the PDK's cell models, without
+their timing, and the macro models of ``syn/models``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - ``tc_sync_bad_fcs``, one switch whose ring ports carry twelve Syncs through the transparent clock, three of them with a bad FCS
+     - ``make netlist-test``
+     - passed in 3 min 17 s
+   * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
+     - ``make netlist-test NETLIST_TEST=ring_sync NETLIST_NODES=4``
+     - passed in 9 min 39 s
+   * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
+     - ``make netlist-reset``
+     - fails: ``m_axis_tlast`` is unknown in all 6,000 checks, every other control output is known
+   * - synthesis's netlist against the RTL, after the resets
+     - ``make equiv EQUIV_NETLIST=... EQUIV_NAME=synth``
+     - not equivalent after 50 min: the first difference is at the write data pin ``wd_in[0]`` of a macro of the queue's pool RAM in the first cycle after the resets
+   * - the routed netlist of the layout run against the RTL, after the resets
+     - ``make equiv``
+     - not equivalent after 24 min, with the same first difference
+
+The same reset testbench on the RTL also leaves ``m_axis_tlast`` unknown. It is
+driven from the storage of the host unit's transmit FIFO, which has no reset, so
+it stays unknown until the first beat to the host has been written. A first
+equivalence job that named no reset ended without an answer after 47 minutes,
+because synthesis had turned registers that no reset sets into constants.
+The second job found its difference at a macro pin in the first cycle after the
+resets. Synthesis took 2,103 register bits that no reset sets to power up as
+constants, which may explain it, but the difference was not traced, so the check
+does not pass.
+
+Not run: the sign-off report, a layout unit by unit, and a layout of the tree with
+the depth-path fixes of the other branches, whose merge conflicted in the mutant
+table.
