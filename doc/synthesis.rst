@@ -400,9 +400,12 @@ their timing, and the macro models of ``syn/models``.
      - ``make equiv``
      - not equivalent after 24 min, with the same first difference
 
-The same reset testbench on the RTL also leaves ``m_axis_tlast`` unknown. It is
-driven from the storage of the host unit's transmit FIFO, which has no reset, so
-it stays unknown until the first beat to the host has been written. A first
+The same reset testbench on the RTL of that tree also left ``m_axis_tlast``
+unknown. It was driven from the storage of the host unit's transmit FIFO, which has
+no reset. The RTL now holds it low while ``m_axis_tvalid`` is low, and the reset
+testbench on the RTL of the current tree passes (70,500 checks, run in the simulator
+with ``rtl/rsp_top.f`` in place of the netlist). The netlist has not been made and
+checked again since. A first
 equivalence job that named no reset ended without an answer after 47 minutes,
 because synthesis had turned registers that no reset sets into constants.
 The second job found its difference at a macro pin in the first cycle after the
@@ -410,6 +413,6 @@ resets. Synthesis took 2,103 register bits that no reset sets to power up as
 constants, which may explain it, but the difference was not traced, so the check
 does not pass.
 
-Not run: the sign-off report, a layout unit by unit, and a layout of the tree with
-the depth-path fixes of the other branches, whose merge conflicted in the mutant
-table.
+Not run: the sign-off report, a layout unit by unit, and synthesis and layout of the
+current tree, which holds the depth-path fixes, the proxy node table in RAM and the
+other RTL changes made while the layout ran.
