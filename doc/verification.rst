@@ -405,10 +405,10 @@ Measurements
      - Result
    * - ``latency_idle``
      - under 1 µs for every size, with and without VLAN
-     - worst 520 ns (``data``) and 528 ns (``data_vlan``), 1,459 sizes each, 592 ns (``sync``), 584 ns (``sync_vlan``)
+     - worst 536 ns (``data``) and 544 ns (``data_vlan``), 1,459 sizes each, 592 ns (``sync``), 600 ns (``sync_vlan``)
    * - ``latency_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
-     - worst 13,120 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each
+     - worst 13,064 ns (``data``) and 12,976 ns (``data_vlan``) over 100 ring frames each
    * - ``latency_quadbox_idle``
      - under 1 µs for every copy of a QuadBox
      - worst 528 ns into the other ring (``other_ring``, 836 copies) and 528 ns into the same ring (``same_ring``, 418 copies), 568 ns for one-step Syncs into either ring (80 and 40 copies)
@@ -422,7 +422,7 @@ Measurements
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
      - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.469 ns over the 2,040 copies into the same ring
 
-These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``). The transparent-clock runs, the QuadBox row among them, are from the tree with the clock identity registers and the servo's flush at a set. The QuadBox latency rows were run alone (``make test-only``) on the RTL with the QuadBox ingress mark and a parking slot per port. The other latency rows are from the tree before those changes and were not repeated. ``make tc-accuracy`` ran on a loaded machine with the runner's time limit raised to 9,000 s, and ``tc_accuracy`` took 343 s and ``tc_accuracy_quadbox`` 163 s.
+These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``), each on the RTL of this tree before its last merges. ``latency_idle`` and ``latency_load`` ran with the proxy node table in RAM and the timestamp and tagger path changes, before the forwarding, peer delay and servo changes. The table in RAM adds up to five cycles to every record, which moved the idle figures up by up to 16 ns. The QuadBox latency rows ran alone (``make test-only``) with the QuadBox ingress mark and a parking slot per port, before the proxy table in RAM. The transparent-clock rows ran with the clock identity registers and the servo's flush at a set, before the forwarding and proxy table changes, on a loaded machine with the runner's time limit raised to 9,000 s (``tc_accuracy`` took 343 s and ``tc_accuracy_quadbox`` 163 s). None of them was repeated on the merged tree.
 
 Assumptions
 ~~~~~~~~~~~
