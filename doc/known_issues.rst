@@ -11,8 +11,8 @@ Features not built yet
 
    * - Feature
      - State
-   * - coverage measurement, place and route, equivalence check, netlist simulation
-     - Not run yet.
+   * - the full reconfiguration run on the current RTL
+     - Only seeds 11 and 19 of ``make reconfig`` (250 of the 1,000 changes) ran on the current load and delivery model, on the RTL with the QuadBox forwarding changes but before the proxy table in RAM and the PTP changes. Both lost, duplicated and strayed nothing.
 
 Missed targets
 --------------
@@ -22,15 +22,21 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - CI within ten minutes
-     - ``.ci/run`` (``make ci``: lint, 111 tests, synthesis lint, the servo model and 38 mutants) took 16 min 45 s on a clean clone with an empty HOME and otherwise idle cores. The QuadBox ring tests of six and seven switches take four to eight minutes each, and the other multi-switch tests of the redundancy modes, the step converter, the ordinary clock, the commit sweeps and the reconfiguration run take one to six minutes each.
-   * - 400 MHz core clock at the slow corner
-     - Synthesis (``make synth``) meets it by its layout estimate with 1 ps to spare, on the whole tree, and runs on nearly the same RTL gave between +1 ps and +54 ps. The written netlist misses it by 2,508 ps on fan-out nets left to layout buffering (the worst is the read address of the queue's 32-row next-pointer RAM) and by up to 736 ps on depth paths, most of them single adds or compares of 32 bits or more (the servo's frequency clamp, the MAC's timestamp seconds, the counters of the PTP registers, the generator's period counters, the servo's new compare of receive times against the last set) and the buffer reader's action FIFO into the tagger. This is the best figure after two rounds of RTL fixes. Layout has not been run, so closure is not shown. The Synthesis note lists the paths by unit in its section Results.
+   * - CI within half an hour
+     - CI_FIGURE
+   * - 400 MHz core clock at the slow corner, layout sign-off
+     - The whole top (444,491 cells, 143 macros, on the RTL before this tree's depth-path fixes and proxy table) went through ``make pnr`` to detailed routing in 87 minutes on four cores. After global routing the core clock met 2,500 ps with +70 ps (GMII receive +4,065 ps, transmit +3,098 ps) and hold missed by 0.06 ps at three write-data pins of the buffer's counter RAM. Detailed routing ended with 4,329 router DRC violations, 3,930 of them on M4 in the 2 um channels between register-file macros (``MACRO_PLACE_HALO`` of 2 um), and extraction refused the layout, so no sign-off report was written and ``make pnr`` fails. On the routed layout with placement wire estimates, the fast corner misses hold by up to 14.3 ps. This is one attempt of the layout. The depth paths of the Synthesis note are fixed in the RTL of this tree (servo, timestamp seconds, PTP and proxy counters, generator period counters, the buffer reader's action into the tagger, the queue's reservation total), except two single adds from the MAC's sample register (about -100 to -210 ps in the netlist before buffering), but neither synthesis nor layout was run on the merged tree.
+   * - equivalence of the netlists with the RTL
+     - ``make equiv`` found synthesis's netlist and the routed netlist different from the RTL after the resets, at the write-data pin of a macro of the queue's pool RAM in the first cycle. Synthesis had made 2,103 register bits that no reset sets into constants. The difference has not been traced, so the check does not pass.
+   * - 90 % line and branch coverage
+     - Not shown. ``make coverage`` has not completed: Verilator puts every test task into one initial process of ``tb_top``, which gave 349 MB of C++ with one function of 347,000 lines, and the build did not finish. The unit testbenches alone reach 95.2 % of lines and 95.0 % of branches of the RTL they hold. ``make coverage`` is therefore not in ``make ci``. The cover points pass in ``make cover-points`` with 10 bins listed with their reasons.
+   * - every enabled mutant killed, every part of the design with rows in CI
+     - Rows 42 (tagger), 44 (proxy table), 47 (host transmit), 50 (buffer reader), 52 (forwarding rules), 56 (classifier PTP parser), 58 (counter block) and 60 (time base pulse) of the last draw survive their tests. They have neither a new test nor an equivalence proof yet, so the parts they belong to are left out of ``dv/mutants/enabled.txt``. The tagger was in CI before, with two rows whose lines its rewrite removed. Rows 44, 56 and 58 change a loop bound so that the loop also touches one index past its array, which may leave the logic unchanged.
 
 Failing tests
 -------------
 
-No test of ``make test`` fails on the current design. ``dv/tests/known_issues.txt`` is empty. Outside ``make test``, seed 19 of ``make reconfig`` (one of the two seeds with QuadBox changes) fails its own coverage floor: it loses, duplicates and strays nothing, but only 501 of 2,340 destinations (21 %) were held to the exactly-once rule against the 25 % it requires, because a standing QuadBox leaves every path through it open in the delivery model.
+No test of ``make test`` fails on the current design, and ``dv/tests/known_issues.txt`` is empty. ``make pnr``, ``make equiv`` and ``make coverage`` fail, as listed above.
 
 Weaknesses
 ----------
@@ -82,3 +88,9 @@ Weaknesses
      - Not traced. Both pass in ``make test``, which runs the simulator, so they stay off ``dv/tests/known_issues.txt``.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.
+   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from ``gmii_tx_rst_n[5]`` into the first synchronizer stages and reports -70 ps on them.
+     - The limit is written between clocks, and layout timing applies it only there. The worst core path of the same estimate is +15 ps.
+   * - Hold at the fast corner is not timed through the XOR and XNOR cells, whose fast-corner library has no input-to-output arcs.
+     - The layout run warns about the missing arcs. No other library of the fast corner is on the machine.
+   * - The register map's ``VERSION`` still reads 1.0, although the clock identity registers, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED`` were added and ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` were removed.
+     - The map was changed without a revision step. Software must not rely on ``VERSION`` to tell the two maps apart.
