@@ -1,11 +1,12 @@
-// Checker of the split event counter: one step per event, wrapping.
+// Checker of the split event counter: one step per counted event, wrapping.
 module rsp_event_counter_chk #(
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    parameter int INC_WIDTH = 1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             event_in,
-    input logic [WIDTH-1:0] value
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [INC_WIDTH-1:0] increment,
+    input logic [    WIDTH-1:0] value
 );
 
   a_reset_zero :
@@ -17,16 +18,17 @@ module rsp_event_counter_chk #(
   ) |-> value == WIDTH'($past(
       value
   ) + WIDTH'($past(
-      event_in
+      increment
   ))));
 
 endmodule
 
 bind rsp_event_counter rsp_event_counter_chk #(
-    .WIDTH(WIDTH)
+    .WIDTH    (WIDTH),
+    .INC_WIDTH(INC_WIDTH)
 ) u_event_counter_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .event_in(event_in),
-    .value   (value)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .increment(increment),
+    .value    (value)
 );

@@ -267,49 +267,17 @@ module rsp_csr_clock
     increment[CNT_FOLLOW_UP_SENT] = 3'(gen_evt.follow_up_sent);
   end
 
+  // Best-master counters take up to six ports in one cycle
   for (genvar index = 0; index < CNT_NUM; index++) begin : g_count
-    if (index == CNT_TAKEN || index == CNT_RATE_DROPS || index == CNT_CHANGES) begin : g_multi
-      // Up to six ports count in one cycle, which the shared counter cannot take. The
-      // same split is built here: a 16-bit low half, and a carry taken a cycle late that
-      // selects a precomputed upper half, so a read is always consistent.
-      logic [CountW/2-1:0] low;
-      logic [CountW/2-1:0] high;
-      logic [CountW/2-1:0] high_next;
-      logic                carry;
-      logic [  CountW/2:0] low_sum;
-
-      assign low_sum = {1'b0, low} + (CountW / 2 + 1)'(increment[index]);
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          low       <= '0;
-          carry     <= 1'b0;
-          high      <= '0;
-          high_next <= (CountW / 2)'(1);
-        end else begin
-          low   <= low_sum[CountW/2-1:0];
-          carry <= low_sum[CountW/2];
-          if (carry) begin
-            high      <= high_next;
-            high_next <= high_next + 1'b1;
-          end
-        end
-      end
-
-      assign count[index] = {carry ? high_next : high, low};
-    end else begin : g_single
-      logic unused_increment;
-      assign unused_increment = ^increment[index][2:1];
-
-      rsp_event_counter #(
-          .WIDTH(CountW)
-      ) u_count (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .event_in(increment[index][0]),
-          .value   (count[index])
-      );
-    end
+    rsp_event_counter #(
+        .WIDTH    (CountW),
+        .INC_WIDTH(3)
+    ) u_count (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .increment(increment[index]),
+        .value    (count[index])
+    );
   end
 
   // READ

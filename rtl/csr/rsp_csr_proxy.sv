@@ -84,14 +84,14 @@ module rsp_csr_proxy
   rsp_event_counter u_miss_count (
       .clk     (clk),
       .rst_n   (rst_n),
-      .event_in(proxy.learn_miss),
+      .increment(proxy.learn_miss),
       .value   (miss_count)
   );
 
   rsp_event_counter u_overflow_count (
       .clk     (clk),
       .rst_n   (rst_n),
-      .event_in(proxy.overflow),
+      .increment(proxy.overflow),
       .value   (overflow_count)
   );
 

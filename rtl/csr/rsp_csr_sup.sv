@@ -74,40 +74,21 @@ module rsp_csr_sup
   // COUNTERS
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_sent
     rsp_event_counter u_sent (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .event_in(sup_evt.sent[pair]),
-        .value   (sent_count[pair])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .increment(sup_evt.sent[pair]),
+        .value    (sent_count[pair])
     );
   end
 
-  // Both pairs can drop a tick in the same cycle, which the shared counter cannot
-  // take. The same split is built here: a 16-bit low half, and a carry taken a cycle
-  // late that selects a precomputed upper half, so a read is always consistent.
-  logic [15:0] late_low;
-  logic [15:0] late_high;
-  logic [15:0] late_high_next;
-  logic        late_carry;
-  logic [16:0] late_sum;
-
-  assign late_sum = {1'b0, late_low} + 17'(sup_evt.late[0]) + 17'(sup_evt.late[1]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      late_low       <= '0;
-      late_carry     <= 1'b0;
-      late_high      <= '0;
-      late_high_next <= 16'd1;
-    end else begin
-      late_low   <= late_sum[15:0];
-      late_carry <= late_sum[16];
-      if (late_carry) begin
-        late_high      <= late_high_next;
-        late_high_next <= late_high_next + 1'b1;
-      end
-    end
-  end
-
-  assign late_count = {late_carry ? late_high_next : late_high, late_low};
+  // Both pairs can drop a tick in the same cycle
+  rsp_event_counter #(
+      .INC_WIDTH(2)
+  ) u_late (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .increment(2'(sup_evt.late[0]) + 2'(sup_evt.late[1])),
+      .value    (late_count)
+  );
 
 endmodule

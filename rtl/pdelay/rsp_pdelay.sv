@@ -413,42 +413,42 @@ module rsp_pdelay
     rsp_event_counter u_req_sent (
         .clk     (clk),
         .rst_n   (rst_n),
-        .event_in(req_done[p]),
+        .increment(req_done[p]),
         .value   (count_req_sent)
     );
 
     rsp_event_counter u_resp_rcvd (
         .clk     (clk),
         .rst_n   (rst_n),
-        .event_in(resp_in),
+        .increment(resp_in),
         .value   (count_resp_rcvd)
     );
 
     rsp_event_counter u_resp_missed (
         .clk     (clk),
         .rst_n   (rst_n),
-        .event_in(miss),
+        .increment(miss),
         .value   (count_resp_missed)
     );
 
     rsp_event_counter u_two_step (
         .clk     (clk),
         .rst_n   (rst_n),
-        .event_in(resp_in && rec[p].two_step),
+        .increment(resp_in && rec[p].two_step),
         .value   (count_two_step)
     );
 
     rsp_event_counter u_resp_sent (
         .clk     (clk),
         .rst_n   (rst_n),
-        .event_in(resp_done[p]),
+        .increment(resp_done[p]),
         .value   (count_resp_sent)
     );
 
     rsp_event_counter u_multi (
         .clk     (clk),
         .rst_n   (rst_n),
-        .event_in(second),
+        .increment(second),
         .value   (count_multi)
     );
 
