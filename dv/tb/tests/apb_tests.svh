@@ -111,7 +111,7 @@ function automatic void error_addresses(ref bit [15:0] list[$]);
       16'h11AC,
       16'h11C0,
       16'h003C,
-      16'h2068,
+      16'h206C,
       16'h207C,
       16'h2380,
       16'h3020,
