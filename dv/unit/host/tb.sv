@@ -133,6 +133,7 @@ module tb;
   int seen_oversize = 0;
   int seen_user = 0;
   int seen_tx_frames = 0;
+  int seen_tx_errored = 0;
   bit order_log_on = 0;
   string order_log[$];
 
@@ -371,6 +372,7 @@ module tb;
     if (rx_evt.oversize) seen_oversize++;
     if (rx_evt.gmii_err) seen_user++;
     if (tx_evt.frame) seen_tx_frames++;
+    if (tx_evt.errored) seen_tx_errored++;
   endtask
 
   // STIMULUS
@@ -439,6 +441,10 @@ module tb;
                                                       phase, seen_oversize, expect_oversize));
     check(seen_user == expect_user, $sformatf("%s: TUSER discards %0d, expected %0d", phase,
                                               seen_user, expect_user));
+
+    // Errored frames never reach the host
+    check(seen_tx_errored == 0, $sformatf("%s: tx errored events %0d, expected 0", phase,
+                                          seen_tx_errored));
   endtask
 
   task automatic clear_counts();
@@ -450,6 +456,7 @@ module tb;
     seen_runt = 0;
     seen_oversize = 0;
     seen_user = 0;
+    seen_tx_errored = 0;
   endtask
 
   initial begin
