@@ -63,7 +63,7 @@ module tb;
       .evict      ()
   );
 
-  // The proxy table stays empty.
+  // Proxy registers idle
   assign proxy.forget      = '0;
   assign proxy.index       = '0;
   assign proxy.clear_all   = 1'b0;
@@ -180,6 +180,7 @@ module tb;
   int credit_count[NUM_PORTS];
   int sup_count[NUM_PORTS];
   int link_tagged_count[NUM_PORTS];
+  int learn_miss_count;
 
   int   cycle = 0;
   int   enq_cycles[$];  // cycle of each entry of enqueued
@@ -203,6 +204,7 @@ module tb;
         sup_count[p] += int'(evt[p].sup_rx);
         link_tagged_count[p] += int'(evt[p].link_tagged);
       end
+      learn_miss_count += int'(proxy.learn_miss);
     end
   end
 
@@ -210,6 +212,7 @@ module tb;
     enqueued.delete();
     enq_cycles.delete();
     copies.delete();
+    learn_miss_count = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       unique_count[p] = 0;
       dup_count[p] = 0;
@@ -1363,6 +1366,46 @@ module tb;
     end_test(start);
   endtask
 
+  // An untagged frame on the interlink of an HSR-SAN RedBox is learned. One whose interlink
+  // commits to a node set between its header and its end is not, because the interlink's active
+  // set must be in a RedBox mode too.
+  localparam int LEARN_WAIT = 40;  // cycles from an end record to its learn counted
+
+  task automatic test_learn_sets();
+    int     start;
+    int     learned;
+    frame_d f;
+    start_test("learn_sets", start);
+    redbox_config();
+    cfg.set[4][1].mode = MODE_HSR;
+    repeat (LEARN_WAIT) @(posedge clk);
+    clear_logs();
+
+    f = ring_frame(4, 130, GROUP, 16'h130);
+    f.hsr = 1'b0;
+    f.src = SOURCE + 48'h1;
+    send(f, 1'b0);
+    repeat (LEARN_WAIT) @(posedge clk);
+    check(learn_miss_count == 1, $sformatf("RedBox interlink frame: %0d learn misses, expected 1",
+                                           learn_miss_count));
+    learned = learn_miss_count;
+
+    f = ring_frame(4, 131, GROUP, 16'h131);
+    f.hsr = 1'b0;
+    f.src = SOURCE + 48'h2;
+    put_header(f);
+    settle();
+    @(negedge clk);
+    cfg.idx[4] = 1'b1;
+    settle();
+    put_end(f, 1'b0);
+    repeat (LEARN_WAIT) @(posedge clk);
+    check(learn_miss_count == learned, $sformatf(
+          "interlink committed to a node set before the end: %0d learn misses, expected %0d",
+          learn_miss_count, learned));
+    end_test(start);
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1380,6 +1423,7 @@ module tb;
     test_credit();
     test_ends_together();
     test_link_tagged();
+    test_learn_sets();
     void'($urandom(32'd11));
     test_random(400);
     $display("%0d checks", checks);
