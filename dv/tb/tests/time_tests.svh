@@ -139,6 +139,7 @@ task automatic test_time_set_slew();
   localparam longint SetNs = 999_999_000;
   localparam int SlewRate = 16'h1000;  // 1/16 of elapsed time
   rsp_apb_master apb = rsp_tb_env::apb(0);
+  rsp_node       sw = rsp_tb_env::node(0);
   longint        res_ns[4];
   longint        ptp_ns[4];
   longint        offset[4];
@@ -206,5 +207,37 @@ task automatic test_time_set_slew();
                                   res_ns[2] - res_ns[0]));
     if (ptp_ns[3] <= ptp_ns[2] || ptp_ns[2] <= ptp_ns[0])
       rsp_tb_log::error("PTP time did not advance across the slew");
+  end
+
+  // SAMPLE PULSE ACROSS A SLEWED SECOND
+  // At a 1 ns PULSE_WIDTH every sample pulse must be high for one cycle at most. A slew at 1/16
+  // moves the time by 85/32 ns a cycle, so the first 5 ns multiple can be reached in the cycle
+  // after the second. Sets 1 ns apart give 24 phases of that crossing, which cover every
+  // crossing phase on the 1/32 ns grid to within 9/32 ns.
+  apb.write_ok(REG_SAMPLE_PERIOD, 32'd5);
+  apb.write_ok(REG_PULSE_WIDTH, 32'd1);
+  for (int phase = 0; phase < 24; phase++) begin
+    int high_run = 0;
+    int longest_run = 0;
+    int pulses = 0;
+
+    apb.write_ok(REG_SET_NS, 32'(SetNs + phase));
+    apb.write_ok(REG_TIME_SET, 32'h1);
+    apb.write_ok(REG_SLEW_OFFSET, 32'd300);
+    apb.write_ok(REG_TIME_SLEW, 32'h1);
+    repeat (2000) begin
+      @(negedge sw.vif.clk);
+      if (sw.vif.sample_pulse) begin
+        high_run++;
+        if (high_run == 1) pulses++;
+      end else begin
+        high_run = 0;
+      end
+      if (high_run > longest_run) longest_run = high_run;
+    end
+    if (longest_run > 1 || pulses == 0)
+      rsp_tb_log::error($sformatf(
+          "set %0d ns before the second: %0d sample pulses, longest %0d cycles high, expected 1",
+          1_000_000_000 - (SetNs + phase), pulses, longest_run));
   end
 endtask
