@@ -420,10 +420,12 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
      - pair 0 as an HSR-SAN RedBox, two tagged group frames of different keys on ports 0 and 1 with their headers in one cycle and their ends 0 to 3 cycles apart in either order, the queue taking an enqueue in every cycle or in every other cycle. Each frame goes to the other ring port by cut-through and to the host and the interlink (``FMT_TAG_DEL``, stored) once, counts ``unique_rx`` once and reports ``done`` once, and its last end-time copy is queued within 32 cycles of its end record with no later record driven
    * - ``link_tagged``
      - pair 0 as an HSR-SAN RedBox: a good tagged frame on port 4 is dropped and counts ``link_tagged`` once, an errored one counts ``err_rx`` only, an untagged one is forwarded, and a tagged frame on port 5 of a node pair counts nothing
+   * - ``learn_sets``
+     - pair 0 as an HSR-SAN RedBox: an untagged frame from a unicast source on port 4 counts one learn miss, and one whose port 4 commits to an HSR node set between its header and its end is not learned
    * - ``random``
      - 400 keys, each with one to four copies on distinct ring ports, headers and ends in random order, one copy in five errored, ports and the host without credit at random, cut-through on or off, group, unicast, node and Sync frames. A model of the port states in the testbench predicts every copy of every key and the ``unique_rx``, ``dup_rx``, ``err_rx`` and ``drop_credit`` counts after each key. When two waiting decisions of one key want the same port at one wake, either may take it, and such a key is checked for its totals per port only.
 
-All fourteen pass in the simulator with the checkers of forwarding and the table bound, and in Verilator (``--binary --timing --assert``, random initial state). In ``random`` 370 keys were checked in full, 30 for their totals, and 82 made a decision wait in the simulator, and 374, 26 and 83 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record in both simulators. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
+All fifteen pass in the simulator with the checkers of forwarding and the table bound. The first fourteen also pass in Verilator (``--binary --timing --assert``, random initial state), and ``learn_sets`` has not been run there yet. In ``random`` 370 keys were checked in full, 30 for their totals, and 82 made a decision wait in the simulator, and 374, 26 and 83 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record in both simulators. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
 
 At the top level ``quadbox_smoke`` runs one switch with every GMII port in QuadBox mode and compares every frame that leaves a port with bytes it builds from the frame formats of the interface specification. It sends a 1,486-byte group frame from ring 1 (the other ring 1 port and both ring 2 ports get it with its tag unchanged, each within 1 µs SFD to SFD, the host once) and its second copy (nowhere), a unicast from port 1 and the same frame back round ring 2 (discarded), a ring 2 frame for the node, an untagged group frame, an own frame, a host frame for pair 1 (ring 2 only, tagged with the node's first number), frames on both interlinks (dropped), a one-step Sync from port 0 (correctionField of each of the three copies within 5 ns of the SFD-to-SFD time plus ``LINK_DELAY``, every other byte unchanged), a two-step Sync with its Follow_Up on port 1 (converted copies to ports 0, 2 and 3, the Follow_Up nowhere) and one supervision round of both pairs (each pair's own frame on its own ring only). It also checks ``UNIQUE``, ``DUPLICATE``, ``OWN``, ``ERRORED``, ``DROP_CREDIT``, ``SUP_SENT0`` and ``SUP_SENT1``. The forwarding unit of the tree before the QuadBox rules fails it at the ring 2 copies, and the supervision generator before QuadBox supervision fails its supervision round.
 

@@ -81,7 +81,7 @@ Ports
 Verification
 ------------
 
-The unit testbench (``dv/unit/host``) drives random frames of 1 to 1,600 bytes with random TDEST and TUSER into ``s_axis``, two generators with frames of 60 to 120 bytes and random frames with metadata into ``tx_i``, and checks every frame out of ``rx_o`` and ``m_axis`` against queues, including TDEST, the generator flag, the error flag for unknown TDEST, both timestamps (half of the generator frames bring their own), the status beat and the event counts. It runs at full rate, then with random gaps, backpressure on both outputs and ``host_room`` toggling, then a directed priority case, then a core reset in mid-traffic followed by new traffic.
+The unit testbench (``dv/unit/host``) drives random frames of 1 to 1,600 bytes with random TDEST and TUSER into ``s_axis``, two generators with frames of 60 to 120 bytes and random frames with metadata into ``tx_i``, and checks every frame out of ``rx_o`` and ``m_axis`` against queues, including TDEST, the generator flag, the error flag for unknown TDEST, both timestamps (half of the generator frames bring their own), the status beat and the event counts. The transmit errored event must stay low throughout, since no errored frame reaches the host. It runs at full rate, then with random gaps, backpressure on both outputs and ``host_room`` toggling, then a directed priority case, then a core reset in mid-traffic followed by new traffic.
 
 .. list-table::
    :header-rows: 1
@@ -89,9 +89,9 @@ The unit testbench (``dv/unit/host``) drives random frames of 1 to 1,600 bytes w
    * - Run
      - Result
    * - simulator
-     - 12,221 checks passed, no assertion failed
+     - 12,224 checks passed, no assertion failed
    * - Verilator 5.052 with ``--assert``
-     - all checks passed, no assertion failed (the check count differs because the random sequence differs)
+     - all checks passed, no assertion failed (the check count differs because the random sequence differs), in a run made before the transmit errored check was added
    * - lint (Verilator ``-Wall``, slang) through a wrapper that drives the interfaces
      - clean apart from the shared package's unused constants
 

@@ -77,4 +77,6 @@ Verification
 
 The MAC testbench in ``dv/unit/mac`` also checks the time base: zero in the first cycle after reset and 2.5 ns one edge later, the nominal rate over 1,000 cycles in both counters, the exact residence count over 1,024 cycles at ``freq_adj`` = 2^30, a set to 10 us before a second, the wrap into the next second, the ``pps`` width of 200 ns, the second sample pulse at 1,000 ns, and a slew of -1,000 ns at the largest rate, which must never go back, must take about 400 cycles and must move the time by the slew exactly.
 
+The top-level test ``time_set_slew`` checks the sample pulse across a slewed second. With ``SAMPLE_PERIOD`` at 5 ns and ``PULSE_WIDTH`` at 1 ns, it sets the time 1,000 to 977 ns before a second in 1 ns steps and starts a slew of 300 ns at ``SLEW_RATE`` 0x1000 after each set. Every sample pulse of the following 2,000 cycles must be high for one cycle at most, because its width is below one cycle. These phases cover the case in which the first multiple is reached in the cycle after the second.
+
 The chunked counters were also compared cycle by cycle with a model that adds the fraction in one piece and increments the seconds at the wrap, in a scratch testbench that is not committed. The model took the rate one cycle and the slew pulse two cycles later than the time base. Over 131,000 cycles with random sets near the second (some with ``set_time.ns`` not below 10^9, some with a carry across the 16-bit parts of the seconds), random slews at random rates, and random rate changes, ``time_o``, ``pps`` and ``sample_pulse`` were identical, and ``sts`` matched apart from ``slewing`` ending one cycle later. That comparison was made before a set dropped the slew steps in the increment pipeline, and it was not repeated. The set against slews in flight is checked by the servo unit testbench (unit note *Servo*, section Verification).
