@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+PROVER = ROOT / "dv" / "mutants" / "equiv" / "prove_equiv.py"
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv", "sw"]
 
@@ -61,6 +62,21 @@ def builds(copy):
     return proc.returncode == 0
 
 
+def proved_rows():
+    proc = subprocess.run([sys.executable, str(PROVER), "--list"], capture_output=True, text=True)
+    if proc.returncode != 0:
+        sys.exit(f"run_mutants: cannot list the equivalence proofs: {proc.stderr.strip()}")
+    return set(proc.stdout.split())
+
+
+def prove_row(row, build):
+    proc = subprocess.run([sys.executable, str(PROVER), row["id"], "--build", str(build)],
+                          capture_output=True, text=True)
+    if proc.returncode == 0:
+        return row, "proved equivalent"
+    return row, f"not proved equivalent: {(proc.stdout + proc.stderr).strip().splitlines()[-1:]}"
+
+
 def run_row(row, build, timeout):
     copy, problem = make_copy(row, build)
     if problem:
@@ -103,25 +119,27 @@ def main():
     if not selected:
         sys.exit("run_mutants: no mutant enabled; an empty run is a failure")
 
+    proved = proved_rows()
     jobs = int(os.environ.get("NPROC", os.cpu_count() or 2))
     bad = []
     killed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_row, row, build, args.timeout) for row in selected]
+        futures = [pool.submit(prove_row, row, build) if row["id"] in proved
+                   else pool.submit(run_row, row, build, args.timeout) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             waived = row["id"] in waivers
             print(f"m{row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} "
                   f"{row['operator']:16} {row['test']:20} {outcome}"
-                  + (f" (waived: {waivers[row['id']]})" if waived and outcome != "killed" else ""),
+                  + (f" (waived: {waivers[row['id']]})" if waived and outcome not in ("killed", "proved equivalent") else ""),
                   flush=True)
-            if outcome == "killed":
+            if outcome in ("killed", "proved equivalent"):
                 killed += 1
             elif not waived:
                 bad.append(row["id"])
     if skipped and not args.all:
         print("not run, unit tests not yet passing: " + " ".join(skipped))
-    print(f"mutants: {killed} killed of {len(selected)} run")
+    print(f"mutants: {killed} killed or proved equivalent of {len(selected)} run")
     print(f"{killed} passed, {len(bad)} failed")
     return 1 if bad else 0
 

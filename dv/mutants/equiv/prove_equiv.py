@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Prove a mutant of the table equivalent to the original RTL with eqy."""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HERE = Path(__file__).resolve().parent
+
+# Top module and sources of each proved row, in read order
+PROOFS = {
+    "44": ("eq_fwd_proxy", [
+        "rtl/common/rsp_pkg.sv",
+        "rtl/fwd/rsp_fwd_pkg.sv",
+        "rtl/common/rsp_proxy_if.sv",
+        "rtl/common/rsp_ram_1r1w.sv",
+        "rtl/fwd/rsp_fwd_proxy.sv",
+        "dv/mutants/equiv/eq_fwd_proxy.sv",
+    ]),
+    "56": ("rsp_classifier_ptp", [
+        "rtl/common/rsp_pkg.sv",
+        "rtl/classifier/rsp_classifier_ptp.sv",
+    ]),
+    "58": ("rsp_csr_counters", [
+        "rtl/common/rsp_pkg.sv",
+        "rtl/csr/rsp_reg_pkg.sv",
+        "rtl/csr/rsp_csr_pkg.sv",
+        "rtl/common/rsp_ram_1r1w.sv",
+        "rtl/csr/rsp_csr_counters.sv",
+    ]),
+}
+
+
+def read_row(row_id):
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    for line in lines[1:]:
+        row = dict(zip(header, line.split("\t")))
+        if row.get("id") == row_id:
+            return row
+    sys.exit(f"row {row_id} is not in the table")
+
+
+def make_gate(row, folder):
+    source = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(source) or source[index].strip() != row["old"]:
+        sys.exit(f"row {row['id']}: line {row['line']} of {row['file']} no longer holds the old text")
+    indent = source[index][:len(source[index]) - len(source[index].lstrip())]
+    source[index] = indent + row["new"] + "\n"
+    gate = folder / "gate" / row["file"]
+    gate.parent.mkdir(parents=True, exist_ok=True)
+    gate.write_text("".join(source))
+    return gate
+
+
+def design_script(top, files):
+    names = " ".join(str(f) for f in files)
+    return f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt_clean\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("row", nargs="?", choices=sorted(PROOFS))
+    parser.add_argument("--build", default=str(ROOT / "build"))
+    parser.add_argument("--list", action="store_true", help="print the rows that have a proof")
+    args = parser.parse_args()
+    if args.list:
+        print(" ".join(sorted(PROOFS)))
+        return 0
+    if args.row is None:
+        parser.error("a row is needed")
+
+    row = read_row(args.row)
+    top, sources = PROOFS[args.row]
+    folder = Path(args.build).resolve() / "mutants" / "equiv" / f"m{args.row}"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+
+    gate = make_gate(row, folder)
+    gold_files = [ROOT / name for name in sources]
+    gate_files = [gate if name == row["file"] else ROOT / name for name in sources]
+    config = folder / "equiv.eqy"
+    config.write_text(
+        "[gold]\n" + design_script(top, gold_files) + "\n"
+        "[gate]\n" + design_script(top, gate_files) + "\n"
+        "[partition *]\nmerge *\n\n"
+        "[strategy sat]\nuse sat\ndepth 2\n")
+
+    proc = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "run"), str(config)],
+                          capture_output=True, text=True)
+    (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
+    output = proc.stdout + proc.stderr
+    if proc.returncode != 0 or "Successfully proved designs equivalent" not in output:
+        tail = "\n".join(output.splitlines()[-20:])
+        print(f"{tail}\nrow {args.row}: not proved equivalent (eqy exit code {proc.returncode})")
+        return 1
+    print(f"row {args.row}: {row['unit']} {row['file']}:{row['line']} proved equivalent")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
