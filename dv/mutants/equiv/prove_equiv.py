@@ -35,6 +35,15 @@ PROOFS = {
 }
 
 
+# The classifier parser has no state, so one merged partition is proved at once.
+# The sequential units keep the partitions cut at their matched registers.
+STRATEGY = {
+    "44": "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n",
+    "56": "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 2\n",
+    "58": "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n",
+}
+
+
 def read_row(row_id):
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
@@ -89,8 +98,7 @@ def main():
     config.write_text(
         "[gold]\n" + design_script(top, gold_files) + "\n"
         "[gate]\n" + design_script(top, gate_files) + "\n"
-        "[partition *]\nmerge *\n\n"
-        "[strategy sat]\nuse sat\ndepth 2\n")
+        + STRATEGY[args.row])
 
     proc = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "run"), str(config)],
                           capture_output=True, text=True)
