@@ -1265,6 +1265,39 @@ The commit proof found that a ``COMMIT`` write in the very cycle that a port mak
 
 The first runs of the other harnesses failed on environments that the specification rules out, which is how the assumptions above were found: a header-time request that named the host, a request of another epoch of the watched key's domain taking its way (which the duplicate table's design note allows during a commit), and a table that granted and deferred one port at once.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
+
+The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of its one file, reads the original and the mutated sources with ``read_slang`` at the parameters of the top, maps the memories to flops and proves every partition that eqy cuts at the matched registers. The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy. The two sequential units use the ``sby`` strategy at depth 2 on each partition. The proxy table has an interface port, so it is proved inside a shell with flat ports (``eq_fwd_proxy.sv``). One row is proved with::
+
+   python3 dv/mutants/equiv/prove_equiv.py 56
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - Why no output can change
+   * - 44
+     - proxy
+     - the ``queue_lost`` loop runs to ``LearnDepth``
+     - the extra pass writes ``queue_lost[4]``, which does not exist, and its value is read nowhere
+   * - 56
+     - classifier_ptp
+     - the correction field loop runs to 8
+     - the extra pass writes bits 0 down to -7 of the correction field, which are outside it
+   * - 58
+     - csr_counters
+     - the read select loop runs to ``NUM_COUNTERS``
+     - the extra pass tests ``slot_hit`` one past its last counter, which does not exist, so it never selects
+
+To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different.
+
+Row 56 is proved, and its unit runs in ``make mutants``. The proofs of rows 44 and 58 have been set up but have not yet run to the end, because eqy cuts those units into several hundred partitions that take about two seconds each. Their units stay off the enabled list until they pass.
+
 Supervision tests
 -----------------
 
