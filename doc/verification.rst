@@ -1296,7 +1296,7 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
 
 To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different.
 
-Row 56 is proved, and its unit runs in ``make mutants``. The proofs of rows 44 and 58 have been set up but have not yet run to the end, because eqy cuts those units into several hundred partitions that take about two seconds each. Their units stay off the enabled list until they pass.
+Rows 56 and 58 are proved, and their units run in ``make mutants``. Row 58 took 12 minutes 40 seconds with two jobs, because eqy cuts the counter block into 971 partitions. The proof of row 44 has been set up but has not yet run to the end, so the proxy table stays off the enabled list until it passes.
 
 Supervision tests
 -----------------
