@@ -104,6 +104,7 @@ function automatic void error_addresses(ref bit [15:0] list[$]);
       16'h100C,
       16'h101C,
       16'h11B0,
+      16'h11B4,
       16'h11BC,
       16'h11A0,
       16'h11A4,
