@@ -23,7 +23,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI within half an hour
-     - ``.ci/run`` on a clean clone with an empty HOME reached the end of the servo model after 38 minutes: lint, synthesis lint, the 20 proofs (325 s) beside 125 tests, then the servo model. The mutants come after that, and the proofs of rows 56 and 58 alone take about 13 minutes, so the run is well over its half-hour aim. The seven-switch QuadBox tests take 10 to 19 minutes each beside the other jobs.
+     - ``.ci/run`` on a clean clone with an empty HOME took 49 minutes: lint, synthesis lint, the 20 proofs (325 s) beside 125 tests (about 37 minutes), the servo model and the mutants, among them the proofs of rows 56 and 58 (about 13 minutes). The seven-switch QuadBox tests take 10 to 19 minutes each beside the other jobs.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - The whole top (444,491 cells, 143 macros, on the RTL before this tree's depth-path fixes and proxy table) went through ``make pnr`` to detailed routing in 87 minutes on four cores. After global routing the core clock met 2,500 ps with +70 ps (GMII receive +4,065 ps, transmit +3,098 ps) and hold missed by 0.06 ps at three write-data pins of the buffer's counter RAM. Detailed routing ended with 4,329 router DRC violations, 3,930 of them on M4 in the 2 um channels between register-file macros (``MACRO_PLACE_HALO`` of 2 um), and extraction refused the layout, so no sign-off report was written and ``make pnr`` fails. On the routed layout with placement wire estimates, the fast corner misses hold by up to 14.3 ps. This is one attempt of the layout. The depth paths of the Synthesis note are fixed in the RTL of this tree (servo, timestamp seconds, PTP and proxy counters, generator period counters, the buffer reader's action into the tagger, the queue's reservation total), except two single adds from the MAC's sample register (about -100 to -210 ps in the netlist before buffering), but neither synthesis nor layout was run on the merged tree.
    * - equivalence of the netlists with the RTL
