@@ -67,7 +67,7 @@ Weaknesses
    * - The forwarding and duplicate-table proofs read stand-ins for the proxy node table and the set hash, so they say nothing about the lookup results of the real table or the spread of the real hash.
      - The stand-ins allow every result of the modules they replace, so the safety properties proved with them hold for the real modules. The table's own rules rest on its unit testbench and bound checker.
    * - The queue proof ``queue:once`` is bounded at 15 cycles, of which the first five hold the reset and the pool initialization.
-     - A run to 16 cycles took 240 s alone on a loaded machine, too close to the 420 s limit of ``make formal`` with three tasks at once.
+     - A run to 16 cycles took 240 s alone on a loaded machine. Beside the simulations of ``make ci`` the proofs run more than four times slower, which would put it past its 900 s limit.
    * - The forwarding proof uses a duplicate table reduced to its response rules, so it shows no copy goes twice out one port for one buffered frame, not across the copies of one frame that arrive on both ring ports.
      - Forwarding and the duplicate table together were too large for the prover within the time of ``make formal``. Across copies the rule rests on the duplicate-table proofs and the simulation checkers.
    * - The drain check of the queues uses readers that are ready in every cycle, and no proof covers a reader that stalls forever.

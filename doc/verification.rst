@@ -1119,7 +1119,7 @@ A proof fails the target unless it passes. A property that fails, an engine erro
 
 The run needs ``sby`` and a ``yosys`` with the ``read_slang`` front end, and each engine named in the ``[engines]`` sections of the proof scripts: ``yosys-abc`` for ``abc``, ``yosys-smtbmc`` for ``smtbmc``, and the solver it names (``yices-smt2`` and ``bitwuzla`` today). The driver reads that list from the scripts and fails when a program is missing (``run_formal.py --check-tools`` makes only this check). Debian packages no SymbiYosys, no Yices and no ``read_slang`` for its Yosys, so ``.ci/run`` installs none of them. It makes the check before the other targets start, so a machine without the tools fails at once.
 
-``make formal`` runs three tasks at once (``FORMAL_JOBS``), the tasks with the longest time limits first. Each task has a time limit in ``dv/formal/run_formal.py``, set so that it holds with the machine busy with other jobs.
+``make formal`` runs three tasks at once (``FORMAL_JOBS``), the tasks with the longest time limits first. Each task has a time limit in ``dv/formal/run_formal.py``, set so that it holds with the machine busy with other jobs. In ``make ci`` the proofs share the machine with ``make test``, and there the bounded forwarding tasks and ``queue:drained`` took more than four times their time on a quiet machine and ran past the earlier limits of 420 s and 600 s. The limits are now about eight times the quiet-machine times (600 s to 1,800 s), and the proofs still end well before the simulations beside them.
 
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1158,9 +1158,9 @@ Proofs
 
 A bounded proof with depth N checks every run of N cycles from reset, and the first cycle holds the reset. An induction proof holds for every reachable state. The commit logic and the first-copy rule of the duplicate table are proved by k-induction, and the other properties only up to the depths given.
 
-The depths are set by the time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. ``queue:once`` was lowered from 16 to 13 cycles with ABC, because the last steps no longer finished in time. It now runs 15 cycles with Bitwuzla, which took 33 s on a loaded machine, where 16 cycles took 240 s. Its planted fault shows in cycle 13.
+The depths were set by an earlier time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. ``queue:once`` was lowered from 16 to 13 cycles with ABC, because the last steps no longer finished in time. It now runs 15 cycles with Bitwuzla, which took 33 s on a loaded machine, where 16 cycles took 240 s. Its planted fault shows in cycle 13.
 
-We tried Bitwuzla on the slower tasks and use it where it was faster: the first-copy induction, ``queue:once`` and the forwarding cover. On ``fwd:once_per_port`` it took 194 s, against 89 s to 188 s with ABC in our runs, so the bounded forwarding and host-once tasks keep ABC. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. ``queue:drained`` has 600 s, because its 54 steps took 206 s with three tasks at once on a loaded machine.
+We tried Bitwuzla on the slower tasks and use it where it was faster: the first-copy induction, ``queue:once`` and the forwarding cover. On ``fwd:once_per_port`` it took 194 s, against 89 s to 188 s with ABC in our runs, so the bounded forwarding and host-once tasks keep ABC. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. Its 54 steps of ``queue:drained`` took 206 s with three tasks at once on a loaded machine.
 
 .. list-table::
    :header-rows: 1
