@@ -358,6 +358,7 @@ module tb;
     bit two;
     bit sends_fu;
     ptp_rec_t r;
+    int flip;
 
     kind = draw_kind();
     kind_seen[kind]++;
@@ -441,7 +442,12 @@ module tb;
     if (!two) r.timestamp = '0;
     r.rx_ts.res[47:0] = t4;
     if (kind == EX_WRONG_SEQ) r.seq_id = seq + 16'($urandom_range(1, 65535));
-    if (kind == EX_WRONG_ID) r.req_port_id[$urandom_range(79)] ^= 1'b1;
+    // Random bit indices are drawn into a variable first, because a compound assignment can
+    // evaluate its index twice and then copy one bit onto another instead of flipping it.
+    if (kind == EX_WRONG_ID) begin
+      flip = $urandom_range(79);
+      r.req_port_id[flip] ^= 1'b1;
+    end
     if (kind == EX_RX_RESET) begin
       reset_from[port] = cycle + $urandom_range(5, 60);
       reset_until[port] = reset_from[port] + $urandom_range(1, 20);
@@ -462,7 +468,8 @@ module tb;
       if (kind == EX_FU_OTHER) begin
         ptp_rec_t other;
         other = f;
-        other.src_port_id[$urandom_range(79)] ^= 1'b1;
+        flip = $urandom_range(79);
+        other.src_port_id[flip] ^= 1'b1;
         other.correction = corr_fu + 64'd65536;
         schedule_rec(port, fu_due, other);
         if (ex.good) schedule_rec(port, fu_due + $urandom_range(1, 100), f);
