@@ -85,7 +85,7 @@ We never evict a live entry. A proxy node that loses its place would have its ow
 Ageing
 ------
 
-A tick counter advances every 2^20 core cycles (``PROXY_TICK_W``). The stamp of an entry is the tick of its last learn, and its age is the current tick minus the stamp, modulo 2^17. The scrubber reads one set in every slot 3, so every set is visited once every 128 cycles. The four ages are compared with ``PROXY_FORGET`` in slot 0 against a second tick counter that moves one cycle ahead of the first, and the expired ways are removed in slot 1. The removal therefore uses the tick of the cycle it takes effect in, and an entry lives between ``PROXY_FORGET - 1`` and ``PROXY_FORGET`` ticks after its last learn, plus at most 128 cycles. No learn writes between the scrubber's read and its removal, and a learn of the same way in slot 1 wins over it.
+A tick counter advances every 2^20 core cycles (``PROXY_TICK_W``). The stamp of an entry is the tick of its last learn, and its age is the current tick minus the stamp, modulo 2^17. The scrubber reads one set in every slot 3, set 0 in the first round after reset and the next set in each round after, so every set is visited once every 128 cycles. The four ages are compared with ``PROXY_FORGET`` in slot 0 against a second tick counter that moves one cycle ahead of the first, and the expired ways are removed in slot 1. The removal therefore uses the tick of the cycle it takes effect in, and an entry lives between ``PROXY_FORGET - 1`` and ``PROXY_FORGET`` ticks after its last learn, plus at most 128 cycles. No learn writes between the scrubber's read and its removal, and a learn of the same way in slot 1 wins over it.
 
 The forget time is at most 2^16 - 1 ticks, half the stamp range, and every entry is visited long before its age could wrap, so a live entry is never taken for a young one. When ageing is off (``PROXY_FORGET`` = 0), ages may wrap, and an entry kept that way can live up to 2^17 ticks longer than the forget time set later.
 
@@ -127,7 +127,7 @@ Checks and test
 
 ``rsp_fwd_proxy_chk`` asserts that a held output record is stable, that a record is taken in every slot 0 while the output is taken, that end records carry no hit, that no address and pair is valid in two ways, that every valid entry sits in the set of its address, that a clear leaves no valid entry of its pair in the next cycle, that every overflow is also a learn miss, that no learn arrives while the queue is full, and that the tick that runs ahead is never more than one tick ahead. The checker keeps its own copy of the addresses from the write port, since the table holds them in RAM.
 
-The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own table, written from the rules of the interface specification and the slot order above, with its own hash, and runs the table with a tick of 2^6 cycles. It drives random header and end records with random backpressure, learns from a pool of addresses of which two thirds fall into five sets so that those sets overflow, and mixes in pair, entry and full clears and mode changes on random ports. Learns are given only while its model of the queue holds fewer than three, so the queue is taken to its bound. Every output record is compared with its input, and both hit bits are compared exactly unless the reference table changed for that address while the record was in the pipeline. It then checks the record rate (750 records in 3,000 cycles), walks every entry through the register view after each kind of clear and after a mode change of port 5, and ages 40 entries with a forget time of three ticks while one address is refreshed. After each of those walks it reads every entry through the supervision walk port as well, one index per cycle. A directed part learns two addresses for pair 0 and looks up a unicast between them on port 4 (both hits), on port 5 (no hit) and on port 4 after a clear of pair 0 (no hit). Lookups within one scrubber round of an expiry are not compared. The learn miss and overflow events are compared with the reference counts at the end.
+The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own table, written from the rules of the interface specification and the slot order above, with its own hash, and runs the table with a tick of 2^6 cycles. It drives random header and end records with random backpressure, learns from a pool of addresses of which two thirds fall into five sets so that those sets overflow, and mixes in pair, entry and full clears and mode changes on random ports. Learns are given only while its model of the queue holds fewer than three, so the queue is taken to its bound. Every output record is compared with its input, and both hit bits are compared exactly unless the reference table changed for that address while the record was in the pipeline. It then checks the record rate (750 records in 3,000 cycles), walks every entry through the register view after each kind of clear and after a mode change of port 5, and ages 40 entries with a forget time of three ticks while one address is refreshed. After each of those walks it reads every entry through the supervision walk port as well, one index per cycle. A directed part learns two addresses for pair 0 and looks up a unicast between them on port 4 (both hits), on port 5 (no hit) and on port 4 after a clear of pair 0 (no hit). The reference follows the scrubber's order of sets and slots as well, so lookups and learns that meet an entry near its expiry are compared exactly. The learn miss and overflow events are compared with the reference counts at the end.
 
 .. list-table::
    :header-rows: 1

@@ -9,7 +9,6 @@ module tb;
   localparam int Entries = 128;
   localparam int Sets = 32;
   localparam int Ways = 4;
-  localparam int ScrubCycles = 128;
   localparam int RandomCycles = 30000;
   localparam int FullRateCycles = 3000;
   localparam int Slots = 4;  // one record and one learn every four cycles
@@ -77,7 +76,6 @@ module tb;
     bit          pair;
     logic [47:0] addr;
     int          stamp;      // tick of the last learn
-    int          expired_at; // edge count when the age reached the forget time, -1 before
   } entry_t;
 
   entry_t      table_ref       [Entries];
@@ -102,6 +100,12 @@ module tb;
   mode_e       mode_prev       [NUM_GMII];
   int          view_now;       // tick seen by the view register at the last edge
 
+  // The scrubber reads set n mod 32 in the scrub slot of round n, compares the ages in the
+  // next learn slot against the tick of the cycle after, and removes in the slot after that.
+  int          scrub_set = 0;
+  int          scrub_stamp     [Ways];
+  bit          scrub_expired   [Ways];
+
   function automatic int set_of(logic [47:0] addr);
     int result;
     result = 0;
@@ -116,15 +120,6 @@ module tb;
 
   function automatic int now_tick();
     return (edges >> TickW) % (1 << PROXY_AGE_W);
-  endfunction
-
-  // An entry between its expiry and the end of one scrubber round may or may not be there.
-  function automatic bit live(int e);
-    return table_ref[e].valid && table_ref[e].expired_at < 0;
-  endfunction
-
-  function automatic bit uncertain(int e);
-    return table_ref[e].valid && table_ref[e].expired_at >= 0;
   endfunction
 
   // STIMULUS HELPERS
@@ -166,33 +161,24 @@ module tb;
   int definite_hits = 0;
   int definite_misses = 0;
 
-  function automatic void look(input logic [47:0] addr, input bit pair, output bit hit,
-                               output bit maybe);
+  function automatic bit look(input logic [47:0] addr, input bit pair);
     int set;
-    hit = 0;
-    maybe = 0;
     set = set_of(addr);
     for (int w = 0; w < Ways; w++) begin
       int e;
       e = w * Sets + set;
-      if (table_ref[e].pair == pair && table_ref[e].addr == addr) begin
-        if (live(e)) hit = 1;
-        if (uncertain(e)) maybe = 1;
-      end
+      if (table_ref[e].valid && table_ref[e].pair == pair && table_ref[e].addr == addr) return 1;
     end
+    return 0;
   endfunction
 
   function automatic flight_t observed(flight_t item);
-    bit hit;
-    bit maybe;
     bit pair;
     pair = pair_of(item.rec.last ? item.rec.fin.port : item.rec.hdr.port);
-    look(item.rec.hdr.src, pair, hit, maybe);
-    if (hit || maybe) item.src_hit_seen = 1;
-    if (!hit) item.src_miss_seen = 1;
-    look(item.rec.hdr.dst, pair, hit, maybe);
-    if (hit || maybe) item.dst_hit_seen = 1;
-    if (!hit) item.dst_miss_seen = 1;
+    if (look(item.rec.hdr.src, pair)) item.src_hit_seen = 1;
+    else item.src_miss_seen = 1;
+    if (look(item.rec.hdr.dst, pair)) item.dst_hit_seen = 1;
+    else item.dst_miss_seen = 1;
     return item;
   endfunction
 
@@ -291,9 +277,24 @@ module tb;
           table_ref[e].pair = learn_read.pair;
           table_ref[e].addr = learn_read.addr;
           table_ref[e].stamp = now;
-          table_ref[e].expired_at = -1;
         end else if (table_ref[e].valid && pair_clear[table_ref[e].pair]) begin
           table_ref[e].valid = 0;
+        end else if (edges % Slots == 1 && e % Sets == scrub_set && scrub_expired[e / Sets]) begin
+          table_ref[e].valid = 0;
+        end
+      end
+
+      // Scrubber: read, decide, remove
+      if (edges % Slots == 3) begin
+        scrub_set = (edges / Slots) % Sets;
+        for (int w = 0; w < Ways; w++) scrub_stamp[w] = table_ref[w * Sets + scrub_set].stamp;
+      end
+      if (edges % Slots == 0) begin
+        for (int w = 0; w < Ways; w++) begin
+          int age;
+          age = (((edges + 1) >> TickW) - scrub_stamp[w]) % (1 << PROXY_AGE_W);
+          if (age < 0) age += 1 << PROXY_AGE_W;
+          scrub_expired[w] = acc.forget != 0 && age >= int'(acc.forget);
         end
       end
 
@@ -313,20 +314,6 @@ module tb;
         learn_queue.push_back(item);
       end
       edges++;
-
-      // Ageing by the tick that starts after this edge
-      for (int e = 0; e < Entries; e++) begin
-        if (table_ref[e].valid && acc.forget != 0) begin
-          int age;
-          age = (now_tick() - table_ref[e].stamp + (1 << PROXY_AGE_W)) % (1 << PROXY_AGE_W);
-          if (table_ref[e].expired_at < 0 && age >= int'(acc.forget)) begin
-            table_ref[e].expired_at = edges;
-          end
-          if (table_ref[e].expired_at >= 0 && edges - table_ref[e].expired_at > ScrubCycles + 1) begin
-            table_ref[e].valid = 0;
-          end
-        end
-      end
 
       if (in_valid && in_ready) begin
         flight_t item;
@@ -509,7 +496,6 @@ module tb;
       table_ref[e].pair = 0;
       table_ref[e].addr = '0;
       table_ref[e].stamp = 0;
-      table_ref[e].expired_at = -1;
     end
     for (int p = 0; p < NUM_GMII; p++) begin
       mode[p] = MODE_HSR;
