@@ -17,7 +17,7 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci ci-long ci-sim lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
-	test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
+	test-unit-verilator test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig pnr pnr-units equiv netlist-test netlist-reset signoff clean
 
 ci: lint elab
@@ -70,6 +70,12 @@ test-top:
 ONLY ?=
 test-only:
 	python3 dv/run_tests.py --only $(ONLY)
+
+# The unit testbenches built by Verilator, all or those of ONLY, with VERILATOR_SEED if given
+VERILATOR_SEED ?=
+test-unit-verilator:
+	python3 dv/run_tests.py --verilator $(if $(ONLY),--only $(ONLY),--unit) \
+		$(if $(VERILATOR_SEED),--seed $(VERILATOR_SEED))
 
 # The same top-level testbench built by Verilator, for one test at a time.
 NODES ?= 1

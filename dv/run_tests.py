@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the unit and top-level tests in the simulator named by SIM_RUN."""
+"""Run the tests in the simulator named by SIM_RUN, or the unit tests in Verilator."""
 
 import argparse
 import concurrent.futures
@@ -54,10 +54,18 @@ def sim_command():
 
 
 def run(job, root, build, timeout):
-    name, argv, kind = job
-    log = build / "tests" / f"{name}.log"
+    name, argv, kind = job[:3]
+    # Verilator's logs stay beside its builds, apart from the simulator's
+    folder = build / "verilator" / "unit" if kind == "vunit" else build / "tests"
+    log = folder / f"{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
+    if len(job) > 3:
+        proc = subprocess.run(job[3], cwd=root, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True)
+        if proc.returncode != 0:
+            log.write_text(proc.stdout + "\nrun_tests: the build failed\n")
+            return name, False, time.time() - start, proc.stdout, log
     try:
         proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True,
@@ -71,10 +79,12 @@ def run(job, root, build, timeout):
         code = -1
     log.write_text(output)
     elapsed = time.time() - start
-    if kind == "unit":
+    if kind in ("unit", "vunit"):
         summaries = UNIT_SUMMARY.findall(output)
         passed = (code == 0 and bool(summaries)
                   and int(summaries[-1][1]) == 0 and int(summaries[-1][0]) > 0)
+        if kind == "vunit" and "%Error" in output:
+            passed = False
     else:
         test = name.split("@", 1)[0]
         passed = (code == 0 and f"TEST {test} PASSED" in output
@@ -88,6 +98,23 @@ def unit_jobs(root, sim):
         unit = tb_f.parent.name
         argv = sim + ["-f", str(tb_f.relative_to(root)), "--top", "tb"]
         jobs.append((f"unit_{unit}", argv, "unit"))
+    return jobs
+
+
+def verilator_unit_jobs(root, build, seed):
+    """Each unit testbench built by Verilator with the project's flags, then run."""
+    flags = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
+    if not flags:
+        sys.exit("run_tests: VERILATOR_FLAGS is not set; run through make")
+    plusargs = [f"+verilator+seed+{seed}"] if seed is not None else []
+    jobs = []
+    for tb_f in sorted((root / "dv" / "unit").glob("*/tb.f")):
+        unit = tb_f.parent.name
+        folder = build / "verilator" / "unit" / unit
+        compile_argv = ["verilator", "--binary", *flags, "-Wno-lint", "-Wno-style",
+                        "--timescale", "1ns/1ps", "-j", "1", "-Mdir", str(folder),
+                        "-f", str(tb_f.relative_to(root)), "--top-module", "tb"]
+        jobs.append((f"unit_{unit}", [str(folder / "Vtb"), *plusargs], "vunit", compile_argv))
     return jobs
 
 
@@ -106,8 +133,8 @@ def top_jobs(root, sim, rows):
 
 
 def job_weight(job):
-    _, argv, kind = job
-    if kind == "unit":
+    _, argv, kind = job[:3]
+    if kind in ("unit", "vunit"):
         return 1
     nodes = [int(word.split("=", 1)[1]) for word in argv
              if word.startswith("-GNUM_NODES=")]
@@ -123,6 +150,10 @@ def main():
     group.add_argument("--measure", choices=sorted(MEASURES))
     group.add_argument("--only", nargs="+", metavar="NAME")
     parser.add_argument("--root", default=str(ROOT))
+    parser.add_argument("--verilator", action="store_true",
+                        help="build and run the unit tests in Verilator instead")
+    parser.add_argument("--seed", type=int,
+                        help="Verilator's seed for random initial values and $urandom")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("NPROC", os.cpu_count() or 2)))
@@ -132,9 +163,14 @@ def main():
     build = root / os.environ.get("BUILD", "build")
     sim = sim_command()
     known = known_issues(root)
+    if args.verilator and (args.all or args.top or args.measure):
+        sys.exit("run_tests: only unit tests run in Verilator here; use make test-verilator "
+                 "for the top")
 
     jobs = []
-    if args.all or args.unit:
+    if args.unit and args.verilator:
+        jobs += verilator_unit_jobs(root, build, args.seed)
+    elif args.all or args.unit:
         jobs += unit_jobs(root, sim)
     if args.all or args.top:
         jobs += top_jobs(root, sim, read_list(root, TOP_LIST))
@@ -144,9 +180,12 @@ def main():
         jobs += top_jobs(root, sim, rows)
     if args.only:
         wanted = set(args.only)
-        everything = unit_jobs(root, sim) + top_jobs(
-            root, sim, read_list(root, TOP_LIST) + read_list(root, MEASURE_LIST)
-            + read_list(root, RECONFIG_LIST))
+        if args.verilator:
+            everything = verilator_unit_jobs(root, build, args.seed)
+        else:
+            everything = unit_jobs(root, sim) + top_jobs(
+                root, sim, read_list(root, TOP_LIST) + read_list(root, MEASURE_LIST)
+                + read_list(root, RECONFIG_LIST))
         jobs = [job for job in everything
                 if job[0] in wanted or job[0].split("@", 1)[0] in wanted]
         missing = wanted - {job[0] for job in jobs} - {
