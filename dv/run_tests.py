@@ -60,12 +60,14 @@ def run(job, root, build, timeout):
     log = folder / f"{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
+    build_output = ""
     if len(job) > 3:
         proc = subprocess.run(job[3], cwd=root, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True)
+        build_output = proc.stdout
         if proc.returncode != 0:
-            log.write_text(proc.stdout + "\nrun_tests: the build failed\n")
-            return name, False, time.time() - start, proc.stdout, log
+            log.write_text(build_output + "\nrun_tests: the build failed\n")
+            return name, False, time.time() - start, build_output, log
     try:
         proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True,
@@ -77,7 +79,7 @@ def run(job, root, build, timeout):
             err.stdout, bytes) else (err.stdout or "")
         output += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
         code = -1
-    log.write_text(output)
+    log.write_text(build_output + output)
     elapsed = time.time() - start
     if kind in ("unit", "vunit"):
         summaries = UNIT_SUMMARY.findall(output)
