@@ -136,3 +136,5 @@ The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own 
      - Result
    * - unit test, the simulator
      - 15,187 checks passed, 0 failed (8,824 exact lookups in the random part, 5,291 learn misses, 4,260 overflows, 1,536 view and walk reads, 3 directed interlink lookups)
+   * - unit test, Verilator (``make test-unit-verilator ONLY=unit_proxy``)
+     - 15,063 checks passed, 0 failed (8,825 exact lookups in the random part, 5,198 learn misses, 4,127 overflows, 1,536 view and walk reads, 3 directed interlink lookups)
