@@ -514,7 +514,11 @@ module tb;
       unique case (i % 3)
         0: other.seq_id = key.seq_id + 1'b1;
         1: other.domain = key.domain ^ 8'h01;
-        default: other.src_port_id[$urandom_range(0, 79)] ^= 1'b1;
+        default: begin
+          // The index is drawn first, because a compound assignment can evaluate it twice.
+          int flip = $urandom_range(0, 79);
+          other.src_port_id[flip] ^= 1'b1;
+        end
       endcase
       follow_up(port, other);
       follow_up(port, key);
