@@ -65,7 +65,7 @@ A matched slot stops ageing and its Follow_Up values go into a four-entry patch 
    * - 3
      - preciseOriginTimestamp nanoseconds in bits 31:0, zero above
 
-The buffer grants a patch write a slot whose owner has nothing to do (see the shared buffer design note, section Buffer access). The slot is released to forwarding only after the buffer has taken the third word. The buffer executes its requests in grant order, so every later read of the frame sees the new words. PTP records wait while the patch FIFO holds more than two entries, because the record taken in the cycle before can still add one.
+The buffer grants a patch write a slot whose owner has nothing to do (see the shared buffer design note, section Buffer access). The slot is released to forwarding only after the buffer has taken the third word. The buffer executes its requests in grant order, so every later read of the frame sees the new words. PTP records wait while the patch FIFO holds more than two entries, because the record taken in the cycle before can still add one. The FIFO can therefore fill all four entries, but a Follow_Up match never finds it full.
 
 Release and timeout
 -------------------
@@ -87,7 +87,7 @@ Special cases
 Checks
 ------
 
-``rsp_stepconv_chk`` asserts that both streams of ``rsp_hold_if`` and ``patch_o`` hold their payload until taken, that no two live slots hold the same handle, that a handle handed over is never held twice, that every hand-over is answered by exactly one release, and that a release with ``convert = 1`` only follows the third patch write of its handle.
+``rsp_stepconv_chk`` asserts that both streams of ``rsp_hold_if`` and ``patch_o`` hold their payload until taken, that no two live slots hold the same handle, that no Follow_Up match finds the patch FIFO full, that a handle handed over is never held twice, that every hand-over is answered by exactly one release, and that a release with ``convert = 1`` only follows the third patch write of its handle.
 
 Verification
 ------------

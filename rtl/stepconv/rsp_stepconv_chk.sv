@@ -19,6 +19,7 @@ module rsp_stepconv_chk
     input logic                       patch_ready,
     input buf_addr_t                  patch_addr,
     input logic      [    WORD_W-1:0] patch_data,
+    input logic                       patch_push,
     input logic                       patch_fifo_ready,
     input logic      [ NUM_SLOTS-1:0] slot_live,
     input handle_t                    slot_handle     [NUM_SLOTS]
@@ -62,8 +63,10 @@ module rsp_stepconv_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       patch_stalled |-> patch_valid && patch_addr == patch_addr_q && patch_data == patch_data_q);
 
+  // The FIFO can fill, since the record in flight adds its entry after records stop, so only
+  // a push may not meet it full.
   a_patch_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) patch_fifo_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) patch_push |-> patch_fifo_ready);
 
   a_patch_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,6 +155,7 @@ bind rsp_stepconv rsp_stepconv_chk #(
     .patch_ready     (patch_ready),
     .patch_addr      (patch_addr),
     .patch_data      (patch_data),
+    .patch_push      (matched),
     .patch_fifo_ready(patch_fifo_ready),
     .slot_live       (slot_live),
     .slot_handle     (slot_handle)
