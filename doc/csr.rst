@@ -142,12 +142,12 @@ The unit testbench (``dv/unit/csr``) runs in the simulator and in Verilator with
    * - Run
      - Result
    * - simulator, seed of the testbench (``make test-only ONLY=unit_csr``)
-     - 3,295 checks passed, no assertion failed
+     - 3,293 checks passed, no assertion failed
    * - Verilator 5.052 with ``--assert`` (``make test-unit-verilator ONLY=unit_csr``)
-     - 3,295 checks passed, no assertion failed
+     - 3,293 checks passed, no assertion failed
    * - lint (Verilator ``-Wall``, slang) through a wrapper that drives the interfaces
      - clean apart from the shared package's unused constants
 
-The status part also reads ``PD_MULTI_RESP`` of every GMII port and ``SERVO_BAD_ORIGIN``. Verilator refuses an assignment pattern that leaves a member out, so every member of the status and event structures is named. A scratch testbench (not committed) checked the two new registers on ``rsp_csr_apb`` alone in both simulators: ``TABLE_EVICT`` against a count of random eviction pulses in 40 reads under traffic, no change on a write, and ``PORT_STATUS`` of ports 0 to 5 against random reset states, with ``pslverr`` for port 6.
+The status part also reads ``PD_MULTI_RESP`` of every GMII port. Verilator refuses an assignment pattern that leaves a member out, so every member of the status and event structures is named. A scratch testbench (not committed) checked the two new registers on ``rsp_csr_apb`` alone in both simulators: ``TABLE_EVICT`` against a count of random eviction pulses in 40 reads under traffic, no change on a write, and ``PORT_STATUS`` of ports 0 to 5 against random reset states, with ``pslverr`` for port 6.
 
 Two hand mutants were tried: a copy that ignores the retiring bit (caught by ``a_copy_when_idle`` and the ring-port retire test) and accumulators that drop events in the slot cycle (677 failed checks).
