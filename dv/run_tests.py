@@ -165,6 +165,9 @@ def main():
     build = root / os.environ.get("BUILD", "build")
     sim = sim_command()
     known = known_issues(root)
+    if args.seed is not None and not args.verilator:
+        sys.exit("run_tests: --seed is Verilator's; the simulator's tests take their seeds from "
+                 "the test lists")
     if args.verilator and (args.all or args.top or args.measure):
         sys.exit("run_tests: only unit tests run in Verilator here; use make test-verilator "
                  "for the top")
