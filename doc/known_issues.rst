@@ -92,5 +92,3 @@ Weaknesses
      - The limit is written between clocks, and layout timing applies it only there. The worst core path of the same estimate is +15 ps.
    * - Hold at the fast corner is not timed through the XOR and XNOR cells, whose fast-corner library has no input-to-output arcs.
      - The layout run warns about the missing arcs. No other library of the fast corner is on the machine.
-   * - The register map's ``VERSION`` still reads 1.0, although the clock identity registers, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED`` were added and ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` were removed.
-     - The map was changed without a revision step. Software must not rely on ``VERSION`` to tell the two maps apart.

@@ -132,7 +132,7 @@ Global registers
      - 31:16
      - MAJOR
      - RO
-     - 0x1
+     - 0x2
      - major revision of the register map
    * - 0x008
      - STATUS
@@ -290,6 +290,8 @@ Global registers
      - hold time of a two-step Sync waiting for its Follow_Up, in units of 4,096 core cycles (977 is 10 ms, 4,095 is 41.9 ms)
 
 ``TABLE_EVICT`` wraps and reads zero after core reset. A read returns the evictions of every cycle before its setup phase. A new ``HOLD_TIME`` applies to every held Sync from the next tick of the hold timer.
+
+``VERSION`` reads 2.0. Revision 2.0 added ``CLOCK_ID_HI`` and ``CLOCK_ID_LO`` to every GMII port, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED``, and removed ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` of revision 1.0. The major revision steps when a register is removed or moved, the minor one when registers or fields are only added.
 
 Time registers
 ~~~~~~~~~~~~~~

@@ -17,7 +17,7 @@ localparam bit [15:0] REG_LOCAL_LIMIT = 16'h0030;
 localparam bit [15:0] REG_HOLD_TIME = 16'h0040;
 
 localparam bit [31:0] ID_VALUE = 32'h5253_5048;
-localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+localparam bit [31:0] VERSION_VALUE = 32'h0002_0000;
 localparam int STATUS_INIT_DONE = 0;
 localparam int STATUS_COMMIT_PENDING = 1;
 localparam int STATUS_SWEEP_BUSY = 2;

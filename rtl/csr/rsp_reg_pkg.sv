@@ -47,7 +47,7 @@ package rsp_reg_pkg;
   localparam int REG_ID_LSB = 0;
   localparam int REG_ID_W = 32;
   localparam logic [15:0] REG_VERSION = 16'h0004;
-  localparam logic [31:0] REG_VERSION_RESET = 32'h00010000;
+  localparam logic [31:0] REG_VERSION_RESET = 32'h00020000;
   localparam logic [31:0] REG_VERSION_WMASK = 32'h00000000;
   localparam int REG_VERSION_MINOR_LSB = 0;
   localparam int REG_VERSION_MINOR_W = 16;
