@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Write the table of expected test durations from the output of make test, and plan a run."""
+
+import argparse
+import heapq
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = "dv/tests/test_durations.txt"
+RESULT = re.compile(r"^(?:PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s\b")
+# Summary line of make formal, for logs from before the proofs ran as a step of the test runner
+FORMAL = re.compile(r"^\d+ passed, \d+ failed, ([0-9.]+) s with \d+ at once")
+
+
+def read_log(path):
+    seconds = {}
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = RESULT.match(line)
+        if match:
+            seconds[match.group(1)] = float(match.group(2))
+        match = FORMAL.match(line)
+        if match and "formal" not in seconds:
+            seconds["formal"] = float(match.group(1))
+    return seconds
+
+
+def read_table(path):
+    seconds = {}
+    for line in Path(path).read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) == 2:
+            seconds[words[0]] = float(words[1])
+        elif words:
+            sys.exit(f"make_durations: {path}: cannot read '{line}'")
+    return seconds
+
+
+def write_table(path, seconds, sources, note):
+    lines = [
+        "# Expected wall time of each test in seconds, written by dv/tests/make_durations.py",
+        f"# from the output of make test: {note}.",
+        f"# Built from {sources} run log(s), taking the longest time seen for each test.",
+        "# The test runner starts the longest tests first, and any test missing here first of all.",
+    ]
+    for name in sorted(seconds, key=lambda key: (-seconds[key], key)):
+        lines.append(f"{name} {seconds[name]:.0f}")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def plan(seconds, slots, workers):
+    """The runner's schedule on a number of job slots: longest first, a job missing from the
+    table first of all, each job started in turn once it has its slots."""
+    order = sorted(seconds, key=lambda key: (seconds[key] is not None, -(seconds[key] or 0)))
+    running = []
+    free = workers
+    now = 0.0
+    starts = []
+    for name in order:
+        need = min(slots.get(name, 1), workers)
+        while free < need:
+            end, count = heapq.heappop(running)
+            now = max(now, end)
+            free += count
+        starts.append((now, name))
+        heapq.heappush(running, (now + (seconds[name] or 0.0), need))
+        free -= need
+    end = max(finish for finish, _ in running)
+    busy = sum((seconds[name] or 0.0) * min(slots.get(name, 1), workers) for name in seconds)
+    return end, workers * end - busy, starts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("logs", nargs="*", help="output of make test or make ci")
+    parser.add_argument("--note", help="how the logged run was made, for the table's header")
+    parser.add_argument("--out", default=str(ROOT / TABLE))
+    parser.add_argument("--plan", type=int, metavar="SLOTS",
+                        help="print the runner's schedule of the table on SLOTS job slots")
+    parser.add_argument("--step", nargs=3, action="append", default=[],
+                        metavar=("NAME", "SLOTS", "SECONDS"),
+                        help="with --plan, a step of the runner, its slots and its time "
+                        "(unknown: taken from the table, or started first)")
+    args = parser.parse_args()
+
+    if args.logs:
+        if not args.note:
+            sys.exit("make_durations: give --note, saying how the logged run was made")
+        seconds = {}
+        for log in args.logs:
+            found = read_log(log)
+            if not found:
+                sys.exit(f"make_durations: {log}: no test results")
+            for name, value in found.items():
+                seconds[name] = max(value, seconds.get(name, 0.0))
+        write_table(args.out, seconds, len(args.logs), args.note)
+        print(f"make_durations: {len(seconds)} tests written to {args.out}")
+
+    if args.plan:
+        seconds = read_table(args.out)
+        slots = {}
+        for name, count, value in args.step:
+            slots[name] = int(count)
+            seconds[name] = float(value) if value != "unknown" else seconds.get(name)
+        end, idle, starts = plan(seconds, slots, args.plan)
+        print(f"{len(seconds)} jobs, {end:.0f} s on {args.plan} slots, "
+              f"{idle:.0f} slot-seconds idle")
+        for start, name in [item for item in starts if item[1] in slots] + starts[-3:]:
+            print(f"  {name} starts at {start:.0f} s, {seconds[name] or 0:.0f} s long")
+    elif not args.logs:
+        parser.error("give a run log, --plan or both")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
