@@ -2,12 +2,14 @@
 """Run the unit and top-level tests in the simulator named by SIM_RUN."""
 
 import argparse
-import concurrent.futures
 import os
+import queue
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -19,6 +21,7 @@ TOP_LIST = "dv/tests/cases/top_tests.txt"
 MEASURE_LIST = "dv/tests/cases/top_measure.txt"
 RECONFIG_LIST = "dv/tests/cases/reconfig_seeds.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
+DURATIONS = "dv/tests/test_durations.txt"
 # Measurement runs of each make target, by test name prefix
 MEASURES = {
     "latency": ("latency_",),
@@ -27,6 +30,7 @@ MEASURES = {
     "failover": ("oc_failover",),
     "reconfig": ("reconfig_run",),
 }
+RUNNING_STEPS = set()
 UNIT_SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
 
@@ -54,24 +58,33 @@ def sim_command():
 
 
 def run(job, root, build, timeout):
-    name, argv, kind = job
-    log = build / "tests" / f"{name}.log"
+    name, argv, kind, _ = job
+    log = build / ("ci" if kind == "step" else "tests") / f"{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
+
+    # A step starts processes of its own, so it runs in its own process group, and the
+    # whole group is ended at its time limit.
+    step = kind == "step"
+    proc = subprocess.Popen(argv, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=step)
+    if step:
+        RUNNING_STEPS.add(proc)
     try:
-        proc = subprocess.run(argv, cwd=root, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout)
-        output = proc.stdout
+        output, _ = proc.communicate(timeout=timeout)
         code = proc.returncode
-    except subprocess.TimeoutExpired as err:
-        output = (err.stdout or b"").decode(errors="replace") if isinstance(
-            err.stdout, bytes) else (err.stdout or "")
+    except subprocess.TimeoutExpired:
+        stop(proc, step)
+        output, _ = proc.communicate()
         output += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
         code = -1
+    finally:
+        RUNNING_STEPS.discard(proc)
     log.write_text(output)
     elapsed = time.time() - start
-    if kind == "unit":
+    if kind == "step":
+        passed = code == 0
+    elif kind == "unit":
         summaries = UNIT_SUMMARY.findall(output)
         passed = (code == 0 and bool(summaries)
                   and int(summaries[-1][1]) == 0 and int(summaries[-1][0]) > 0)
@@ -82,12 +95,22 @@ def run(job, root, build, timeout):
     return name, passed, elapsed, output, log
 
 
+def stop(proc, group):
+    try:
+        if group:
+            os.killpg(proc.pid, signal.SIGKILL)
+        else:
+            proc.kill()
+    except ProcessLookupError:
+        pass
+
+
 def unit_jobs(root, sim):
     jobs = []
     for tb_f in sorted((root / "dv" / "unit").glob("*/tb.f")):
         unit = tb_f.parent.name
         argv = sim + ["-f", str(tb_f.relative_to(root)), "--top", "tb"]
-        jobs.append((f"unit_{unit}", argv, "unit"))
+        jobs.append((f"unit_{unit}", argv, "unit", 1))
     return jobs
 
 
@@ -101,17 +124,87 @@ def top_jobs(root, sim, rows):
         argv = sim + ["-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top", "tb_top",
                       *params, f"+test={test}", f"+seed={seed}", "--seed", seed, *plusargs,
                       f"+rundir={build}/runs/{test}@{seed}"]
-        jobs.append((f"{test}@{seed}", argv, "top"))
+        jobs.append((f"{test}@{seed}", argv, "top", 1))
     return jobs
 
 
 def job_weight(job):
-    _, argv, kind = job
+    _, argv, kind, slots = job
+    if kind == "step":
+        return 2 * slots
     if kind == "unit":
         return 1
     nodes = [int(word.split("=", 1)[1]) for word in argv
              if word.startswith("-GNUM_NODES=")]
     return 2 * (nodes[0] if nodes else 1)
+
+
+def read_durations(root):
+    seconds = {}
+    path = root / DURATIONS
+    if not path.exists():
+        return seconds
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) != 2:
+            sys.exit(f"run_tests: {DURATIONS}: cannot read '{line}'")
+        seconds[words[0]] = float(words[1])
+    return seconds
+
+
+def longest_first(jobs, durations):
+    """Order the jobs by their expected wall time. A job missing from the table is taken as
+    longer than every listed one, so that a new test can never be the one that starts last."""
+    def key(job):
+        seconds = durations.get(job[0])
+        return (seconds is None, seconds or 0.0, job_weight(job))
+    return sorted(jobs, key=key, reverse=True)
+
+
+def step_jobs(steps, jobs_limit):
+    jobs = []
+    for slots, name, command in steps:
+        if not slots.isdigit() or int(slots) < 1:
+            sys.exit(f"run_tests: --step {name}: slots must be a positive number, not {slots}")
+        jobs.append((name, shlex.split(command), "step", min(int(slots), jobs_limit)))
+    return jobs
+
+
+class Slots:
+    """Job slots of the run. A job takes as many as it keeps busy, in the order given."""
+
+    def __init__(self, count):
+        self.free = count
+        self.changed = threading.Condition()
+
+    def take(self, count):
+        with self.changed:
+            self.changed.wait_for(lambda: self.free >= count)
+            self.free -= count
+
+    def give(self, count):
+        with self.changed:
+            self.free += count
+            self.changed.notify_all()
+
+
+def start_all(jobs, slots, root, build, limits, results):
+    """Start the jobs in order, each when its slots are free, and queue every result."""
+    def work(job):
+        try:
+            results.put(run(job, root, build, limits[job[2] == "step"]))
+        except Exception as err:  # noqa: BLE001
+            # A job that could not be run is a failed job, never a missing one.
+            log = build / ("ci" if job[2] == "step" else "tests") / f"{job[0]}.log"
+            results.put((job[0], False, 0.0, f"run_tests: {job[0]} did not run: {err}\n", log))
+        finally:
+            slots.give(job[3])
+
+    for job in jobs:
+        slots.take(job[3])
+        threading.Thread(target=work, args=(job,), daemon=True).start()
 
 
 def main():
@@ -126,12 +219,17 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("NPROC", os.cpu_count() or 2)))
+    parser.add_argument("--step", nargs=3, action="append", default=[],
+                        metavar=("SLOTS", "NAME", "COMMAND"),
+                        help="a command run beside the tests, which keeps SLOTS jobs busy")
+    parser.add_argument("--step-timeout", type=int, default=3600)
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
     build = root / os.environ.get("BUILD", "build")
     sim = sim_command()
     known = known_issues(root)
+    args.jobs = max(1, args.jobs)
 
     jobs = []
     if args.all or args.unit:
@@ -155,31 +253,43 @@ def main():
             sys.exit(f"run_tests: no such test: {' '.join(sorted(missing))}")
     if not jobs:
         sys.exit("run_tests: no test selected; an empty run is a failure")
+    jobs += step_jobs(args.step, args.jobs)
 
-    # Longest first, so that the multi-switch tests do not end the run alone
-    jobs.sort(key=job_weight, reverse=True)
+    durations = read_durations(root)
+    jobs = longest_first(jobs, durations)
+    unknown = [job[0] for job in jobs if job[0] not in durations]
+    print(f"run_tests: {len(jobs)} jobs on {args.jobs} slots, longest first by {DURATIONS}"
+          + (f"; not in it, so started first: {' '.join(unknown)}" if unknown else ""),
+          flush=True)
 
     failed = []
     passed = 0
     known_failed = []
     totals = {}
     start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, job, root, build, args.timeout) for job in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, elapsed, output, log = future.result()
+    results = queue.Queue()
+    limits = {False: args.timeout, True: args.step_timeout}
+    threading.Thread(target=start_all, daemon=True,
+                     args=(jobs, Slots(args.jobs), root, build, limits, results)).start()
+    steps = {job[0] for job in jobs if job[2] == "step"}
+    try:
+        for _ in jobs:
+            name, ok, elapsed, output, log = results.get()
             base = name.split("@", 1)[0]
+            step = name in steps
             if ok:
                 passed += 1
                 state = "PASS"
-            elif base in known or name in known:
+            elif not step and (base in known or name in known):
                 known_failed.append(name)
                 state = "KNOWN"
             else:
                 failed.append(name)
                 state = "FAIL"
-            print(f"{state:5} {name:40} {elapsed:7.1f} s  {log.relative_to(root)}",
-                  flush=True)
+            print(f"{state:5} {name:40} {elapsed:7.1f} s  {log.relative_to(root)}", flush=True)
+            if step:
+                print(output.rstrip("\n"), flush=True)
+                continue
             for line in output.splitlines():
                 if line.startswith("WORST") or line.startswith("MEASURE"):
                     print(f"      {line}")
@@ -189,6 +299,9 @@ def main():
                         key, _, value = word.partition("=")
                         if value.isdigit():
                             totals[key] = totals.get(key, 0) + int(value)
+    finally:
+        for proc in list(RUNNING_STEPS):
+            stop(proc, True)
 
     if totals:
         summary = " ".join(f"{key}={value}" for key, value in totals.items())
@@ -196,6 +309,7 @@ def main():
 
     for name in known_failed:
         print(f"known issue, still failing: {name}")
+    print(f"run_tests: {time.time() - start:.0f} s of wall time on {args.jobs} slots")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if failed else 0
 
