@@ -16,20 +16,22 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
-.PHONY: ci ci-long ci-sim lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
+.PHONY: ci ci-long lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
 	test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig pnr pnr-units equiv netlist-test netlist-reset signoff clean
 
+# CI
 ci: lint elab
-	$(MAKE) --no-print-directory -j2 --output-sync=line ci-long
+	$(MAKE) --no-print-directory ci-long
 
-# The proofs run beside the simulations, which take their turns one after another.
-ci-long: formal ci-sim
-
-ci-sim:
-	$(MAKE) --no-print-directory test
-	$(MAKE) --no-print-directory servo-model
-	$(MAKE) --no-print-directory mutants
+# The test runner keeps NPROC job slots busy with the tests, longest first, and runs the proofs,
+# the servo model and the mutants as steps beside them, each in the slots it keeps busy.
+MUTANT_JOBS ?= 3
+ci-long:
+	python3 dv/run_tests.py --all \
+		--step $(FORMAL_JOBS) formal "$(MAKE) --no-print-directory formal" \
+		--step 1 servo-model "$(MAKE) --no-print-directory servo-model" \
+		--step $(MUTANT_JOBS) mutants "$(MAKE) --no-print-directory mutants NPROC=$(MUTANT_JOBS)"
 
 # LINT
 lint: lint-verilator lint-slang regs-check hash-check
