@@ -26,12 +26,14 @@ ci: lint elab
 
 # The test runner keeps NPROC job slots busy with the tests, longest first, and runs the proofs,
 # the servo model and the mutants as steps beside them, each in the slots it keeps busy.
+# The steps' make is named through STEP_MAKE, so that make -n prints this recipe and runs none of it.
 MUTANT_JOBS ?= 3
+STEP_MAKE = $(MAKE) --no-print-directory
 ci-long:
 	python3 dv/run_tests.py --all \
-		--step $(FORMAL_JOBS) formal "$(MAKE) --no-print-directory formal" \
-		--step 1 servo-model "$(MAKE) --no-print-directory servo-model" \
-		--step $(MUTANT_JOBS) mutants "$(MAKE) --no-print-directory mutants NPROC=$(MUTANT_JOBS)"
+		--step $(FORMAL_JOBS) formal "$(STEP_MAKE) formal" \
+		--step 1 servo-model "$(STEP_MAKE) servo-model" \
+		--step $(MUTANT_JOBS) mutants "$(STEP_MAKE) mutants NPROC=$(MUTANT_JOBS)"
 
 # LINT
 lint: lint-verilator lint-slang regs-check hash-check
