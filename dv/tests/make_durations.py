@@ -49,10 +49,11 @@ def write_table(path, seconds, sources, note):
     Path(path).write_text("\n".join(lines) + "\n")
 
 
-def plan(seconds, slots, workers):
-    """The runner's schedule on a number of job slots: longest first, a job missing from the
-    table first of all, each job started in turn once it has its slots."""
-    order = sorted(seconds, key=lambda key: (seconds[key] is not None, -(seconds[key] or 0)))
+def plan(listed, seconds, slots, workers):
+    """The runner's schedule on a number of job slots: in the order of the table, longest
+    first, with a job missing from it first of all, each job started in turn once it has its
+    slots. A step's time can differ from the table's, so both are given."""
+    order = sorted(seconds, key=lambda key: (key in listed, -listed.get(key, 0.0)))
     running = []
     free = workers
     now = 0.0
@@ -64,10 +65,10 @@ def plan(seconds, slots, workers):
             now = max(now, end)
             free += count
         starts.append((now, name))
-        heapq.heappush(running, (now + (seconds[name] or 0.0), need))
+        heapq.heappush(running, (now + seconds[name], need))
         free -= need
     end = max(finish for finish, _ in running)
-    busy = sum((seconds[name] or 0.0) * min(slots.get(name, 1), workers) for name in seconds)
+    busy = sum(seconds[name] * min(slots.get(name, 1), workers) for name in seconds)
     return end, workers * end - busy, starts
 
 
@@ -80,8 +81,8 @@ def main():
                         help="print the runner's schedule of the table on SLOTS job slots")
     parser.add_argument("--step", nargs=3, action="append", default=[],
                         metavar=("NAME", "SLOTS", "SECONDS"),
-                        help="with --plan, a step of the runner, its slots and its time "
-                        "(unknown: taken from the table, or started first)")
+                        help="with --plan, a step of the runner, its slots and its expected "
+                        "time; a step missing from the table starts first, as in the runner")
     args = parser.parse_args()
 
     if args.logs:
@@ -98,16 +99,17 @@ def main():
         print(f"make_durations: {len(seconds)} tests written to {args.out}")
 
     if args.plan:
-        seconds = read_table(args.out)
+        listed = read_table(args.out)
+        seconds = dict(listed)
         slots = {}
         for name, count, value in args.step:
             slots[name] = int(count)
-            seconds[name] = float(value) if value != "unknown" else seconds.get(name)
-        end, idle, starts = plan(seconds, slots, args.plan)
+            seconds[name] = float(value)
+        end, idle, starts = plan(listed, seconds, slots, args.plan)
         print(f"{len(seconds)} jobs, {end:.0f} s on {args.plan} slots, "
               f"{idle:.0f} slot-seconds idle")
         for start, name in [item for item in starts if item[1] in slots] + starts[-3:]:
-            print(f"  {name} starts at {start:.0f} s, {seconds[name] or 0:.0f} s long")
+            print(f"  {name} starts at {start:.0f} s, {seconds[name]:.0f} s long")
     elif not args.logs:
         parser.error("give a run log, --plan or both")
     return 0
