@@ -79,6 +79,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / TABLE))
     parser.add_argument("--plan", type=int, metavar="SLOTS",
                         help="print the runner's schedule of the table on SLOTS job slots")
+    parser.add_argument("--only", nargs="+", metavar="NAME", help="with --plan, these tests only")
     parser.add_argument("--step", nargs=3, action="append", default=[],
                         metavar=("NAME", "SLOTS", "SECONDS"),
                         help="with --plan, a step of the runner, its slots and its expected "
@@ -100,6 +101,9 @@ def main():
 
     if args.plan:
         listed = read_table(args.out)
+        if args.only:
+            listed = {name: value for name, value in listed.items()
+                      if name in args.only or name.split("@", 1)[0] in args.only}
         seconds = dict(listed)
         slots = {}
         for name, count, value in args.step:
