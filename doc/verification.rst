@@ -1093,7 +1093,7 @@ Both simulators
 Formal proofs
 -------------
 
-The five properties that the requirements ask to prove formally (duplicate discard, forwarding, commit and the queues) are checked with SymbiYosys by ``make formal`` (``make formal ONLY="commit queue:once"`` runs a part). ``.ci/run`` runs it after the other targets. Each unit has a proof harness in ``dv/formal/<unit>/``: a module that instantiates the unit at a small size, drives every input freely except where an environment rule of the specification constrains it, follows one frame, key or port chosen as a free constant, and states the property. One SymbiYosys task checks one property.
+The five properties that the requirements ask to prove formally (duplicate discard, forwarding, commit and the queues) are checked with SymbiYosys by ``make formal`` (``make formal ONLY="commit queue:once"`` runs a part). ``make ci`` runs it as a step beside the tests (see Continuous integration). Each unit has a proof harness in ``dv/formal/<unit>/``: a module that instantiates the unit at a small size, drives every input freely except where an environment rule of the specification constrains it, follows one frame, key or port chosen as a free constant, and states the property. One SymbiYosys task checks one property.
 
 Yosys reads the design through its ``read_slang`` front end, which takes immediate assertions and assumptions and a clocked ``assert property`` of one expression, but no implication or sequence. Every property in a harness is therefore written as ``assert property (@(posedge clk) !condition || expected)``, with the history it needs kept in harness registers. The same property is also written as concurrent SVA in the unit's bound checker, so it is checked in every simulation that binds the checkers. The checker follows the frames that the tests send, where the harness follows any frame the prover chooses.
 
@@ -1119,7 +1119,7 @@ A proof fails the target unless it passes. A property that fails, an engine erro
 
 The run needs ``sby`` and a ``yosys`` with the ``read_slang`` front end, and each engine named in the ``[engines]`` sections of the proof scripts: ``yosys-abc`` for ``abc``, ``yosys-smtbmc`` for ``smtbmc``, and the solver it names (``yices-smt2`` and ``bitwuzla`` today). The driver reads that list from the scripts and fails when a program is missing (``run_formal.py --check-tools`` makes only this check). Debian packages no SymbiYosys, no Yices and no ``read_slang`` for its Yosys, so ``.ci/run`` installs none of them. It makes the check before the other targets start, so a machine without the tools fails at once.
 
-``make formal`` runs three tasks at once (``FORMAL_JOBS``), the tasks with the longest time limits first. Each task has a time limit in ``dv/formal/run_formal.py``, set so that it holds with the machine busy with other jobs. In ``make ci`` the proofs share the machine with ``make test``, and there the bounded forwarding tasks and ``queue:drained`` took more than four times their time on a quiet machine and ran past the earlier limits of 420 s and 600 s. The limits are now about eight times the quiet-machine times (600 s to 1,800 s), and the proofs still end well before the simulations beside them.
+``make formal`` runs three tasks at once (``FORMAL_JOBS``), the tasks with the longest time limits first. Each task has a time limit in ``dv/formal/run_formal.py``, set so that it holds with the machine busy with other jobs. When the proofs ran on top of the eight simulations of ``make test``, the bounded forwarding tasks and ``queue:drained`` took more than four times their time on a quiet machine and ran past the earlier limits of 420 s and 600 s. The limits are now about eight times the quiet-machine times (600 s to 1,800 s). In ``make ci`` the proofs now hold three of the test runner's slots, so the machine is no longer loaded past its cores by CI itself.
 
 Sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1524,3 +1524,80 @@ Assumptions
 
 - The specification gives no bound on how long a commit takes. The run allows 200,000 core cycles for a commit and its epoch round.
 - Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
+
+Continuous integration
+----------------------
+
+``.ci/run`` calls ``make ci``. It runs ``make lint`` and ``make elab`` first (about 35 s together, one after the other), so that a lint error stops the run at once. Then ``make ci-long`` hands everything else to the test runner, ``dv/run_tests.py``, which keeps ``NPROC`` job slots busy (one per core by default). Each unit testbench and top-level test takes one slot. Three make targets run as steps of the same runner, each in the slots it keeps busy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Slots
+     - Runs
+   * - ``formal``
+     - ``FORMAL_JOBS`` (3)
+     - ``make formal``, three proof tasks at once
+   * - ``servo-model``
+     - 1
+     - ``make servo-model``
+   * - ``mutants``
+     - ``MUTANT_JOBS`` (3)
+     - ``make mutants`` with ``NPROC`` set to ``MUTANT_JOBS``
+
+The machine therefore never runs more jobs than it has slots, and no step waits for the tests to end.
+
+Order
+~~~~~
+
+The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the servo model start at once, beside the four longest tests (QuadBox tests of six and seven switches), and the proofs start once every test listed as longer has started.
+
+``dv/tests/make_durations.py`` writes the table from the output of one or more full runs, keeping the longest time seen for each job, and its header says which run it comes from. After a full run that changed the test list or the machine, we rewrite it with::
+
+   python3 dv/tests/make_durations.py ci.log --note "make ci, 8 slots, quiet machine"
+
+The same script plans a run from the table (``--plan SLOTS``, with ``--step NAME SLOTS SECONDS`` for each step and ``--only`` for a part of the list), in the runner's order, and prints the expected wall time and the idle slot time.
+
+Failures and limits
+~~~~~~~~~~~~~~~~~~~
+
+Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, which never applies to a step. A job that cannot be started (a missing simulator, for example) counts as failed. A test is ended after 1,800 s of wall time and a step after 3,600 s, and either then fails. A step runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
+
+Coverage joins as one more step of ``make ci-long``, ``--step 3 coverage "$(STEP_MAKE) coverage"``, with the number of slots its build and runs keep busy.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The last full run on the developers' machine took 2,964 s (49 minutes) from a clean clone, with the proofs beside ``make test`` and the servo model and the mutants after it. The stage times below come from its log. The lint and servo model figures were measured alone, and the mutant stage is what remains of the total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Jobs at once
+   * - lint and synthesis lint
+     - about 35 s
+     - 1
+   * - proofs, beside the tests
+     - 325 s
+     - 3
+   * - tests (125 jobs, 15,890 job-seconds)
+     - 1,993 s
+     - 8
+   * - servo model
+     - about 16 s
+     - 1
+   * - mutants (48 rows)
+     - about 920 s
+     - up to 8, with the proof of row 58 (about 760 s, two jobs) last
+
+Replaying the logged test times in the old order (by switch count) leaves the eight test slots idle for only 57 slot-seconds, because that order already started the seven-switch tests first. The run used 19,017 CPU-seconds of the 23,712 that eight cores give in that time. Since the tests kept eight jobs on the eight cores (eleven while the proofs ran), nearly all of the 4,700 idle core-seconds fall in the serial stages, mostly in the mutant stage, where the proof of row 58 ran on after the simulated rows had ended. The last CI run on record took 3,149 s, with the proofs at 1,165 s beside the tests and three of them past their earlier limits.
+
+The simulator keeps one elaborated design per configuration in its cache, which every test of that configuration shares, but a test the cache has not seen still spends most of its CPU time on its build. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 193 after a run of ``init_phase`` in the same configuration, and 28 when run a second time. Each test is run once in CI, so there is no build that the tests could share further. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
+
+Estimate
+~~~~~~~~
+
+No full run of the new arrangement has been made, so the figures below are estimates by the planner from the table of the 49-minute run. With the proofs at 325 s and the mutants at 920 s in three slots each, the run takes 2,460 s after lint, about 42 minutes in all. With the proofs at 1,165 s, as on the last CI run, and a mutant stage half again as long (1,400 s) on its three slots, it takes 2,960 s, about 50 minutes. The table charges each step all its slots for its whole time, although the mutant stage used about two cores on average, so the real figure should lie near the lower end. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour cannot be reached by ordering alone on this machine.
