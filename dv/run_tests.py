@@ -258,7 +258,8 @@ def main():
     durations = read_durations(root)
     jobs = longest_first(jobs, durations)
     unknown = [job[0] for job in jobs if job[0] not in durations]
-    print(f"run_tests: {len(jobs)} jobs on {args.jobs} slots, longest first by {DURATIONS}"
+    slots_text = f"{args.jobs} slot" + ("s" if args.jobs > 1 else "")
+    print(f"run_tests: {len(jobs)} jobs on {slots_text}, longest first by {DURATIONS}"
           + (f"; not in it, so started first: {' '.join(unknown)}" if unknown else ""),
           flush=True)
 
@@ -272,11 +273,15 @@ def main():
     threading.Thread(target=start_all, daemon=True,
                      args=(jobs, Slots(args.jobs), root, build, limits, results)).start()
     steps = {job[0] for job in jobs if job[2] == "step"}
+    slower = []
     try:
         for _ in jobs:
             name, ok, elapsed, output, log = results.get()
             base = name.split("@", 1)[0]
             step = name in steps
+            expected = durations.get(name)
+            if expected is not None and expected >= 60 and elapsed > 1.5 * expected:
+                slower.append(f"{name} ({elapsed:.0f} s, listed {expected:.0f} s)")
             if ok:
                 passed += 1
                 state = "PASS"
@@ -309,7 +314,9 @@ def main():
 
     for name in known_failed:
         print(f"known issue, still failing: {name}")
-    print(f"run_tests: {time.time() - start:.0f} s of wall time on {args.jobs} slots")
+    if slower:
+        print(f"run_tests: half again as long as {DURATIONS} lists: {', '.join(slower)}")
+    print(f"run_tests: {time.time() - start:.0f} s of wall time on {slots_text}")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if failed else 0
 
