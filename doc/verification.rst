@@ -1553,7 +1553,7 @@ Order
 
 The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the servo model start at once, beside the four longest tests (QuadBox tests of six and seven switches), and the proofs start once every test listed as longer has started.
 
-``dv/tests/make_durations.py`` writes the table from the output of one or more full runs, keeping the longest time seen for each job, and its header says which run it comes from. After a full run that changed the test list or the machine, we rewrite it with::
+``dv/tests/make_durations.py`` writes the table from the output of one or more full runs, keeping the longest time seen for each job, and its header says which run it comes from. At its end the runner names every job listed at 60 s or more that took half again as long as the table says. After a full run that changed the test list or the machine, or that named such jobs, we rewrite the table with::
 
    python3 dv/tests/make_durations.py ci.log --note "make ci, 8 slots, quiet machine"
 
