@@ -1595,12 +1595,12 @@ The last full run on the developers' machine took 2,964 s (49 minutes) from a cl
 
 Replaying the logged test times in the old order (by switch count) leaves the eight test slots idle for only 57 slot-seconds, because that order already started the seven-switch tests first. The run used 19,017 CPU-seconds of the 23,712 that eight cores give in that time. Since the tests kept eight jobs on the eight cores (eleven while the proofs ran), nearly all of the 4,700 idle core-seconds fall in the serial stages, mostly in the mutant stage, where the proof of row 58 ran on after the simulated rows had ended. The last CI run on record took 3,149 s, with the proofs at 1,165 s beside the tests and three of them past their earlier limits.
 
-The simulator keeps one elaborated design per configuration in its cache, which every test of that configuration shares, but a test the cache has not seen still spends most of its CPU time on its build. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 193 after a run of ``init_phase`` in the same configuration, 214 after a run of itself with another seed, and 28 when run again with the same seed. The cache keeps one build per configuration, and a run of another test or seed replaced it, so in CI every test makes its own build. We found no setting of the simulator that shares it. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
+The simulator keeps one build per configuration in its cache, but a run of another test, or of the same test with another seed, replaced it. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 193 after a run of ``init_phase`` in the same configuration, 214 after a run of itself with another seed, and 28 when run again with the same seed. In CI every test therefore makes its own build, which is most of the CPU time of a short multi-switch test, and we found no setting of the simulator that shares one build between tests. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
 
 Subset run and estimate
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran a part of the list with the new runner on two slots, from an empty build folder, while other work kept the machine's eight cores at a load of 30 to 64: ``quadbox_sync`` (seven switches), seven single-switch tests, three unit testbenches and the servo model as a step.
+We ran a part of the list with the new runner on two slots, from an empty simulator cache, while other work kept the machine's eight cores at a load of 30 to 64: ``quadbox_sync`` (seven switches), seven single-switch tests, three unit testbenches and the servo model as a step.
 
 .. list-table::
    :header-rows: 1
@@ -1618,4 +1618,4 @@ We ran a part of the list with the new runner on two slots, from an empty build 
 
 All 11 passed. The runner started the servo model (not in the table) and ``quadbox_sync`` first, then ``commit_rx_other_copy``, and the rest longest first. The planner gives 677 s for this part, bounded by ``quadbox_sync``. The seven-switch test took 1.8 times its listed time on this machine, which shows how far a loaded machine moves the figures.
 
-No full run of the new arrangement has been made, so the figures below are estimates by the planner from the table of the 49-minute run. With the proofs at 325 s and the mutants at 920 s in three slots each, the run takes 2,460 s after lint, about 42 minutes in all. With the proofs at 1,165 s, as on the last CI run, and a mutant stage half again as long (1,400 s) on its three slots, it takes 2,960 s, about 50 minutes. The table charges each step all its slots for its whole time, although the mutant stage used about two cores on average, so the real figure should lie near the lower end. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour cannot be reached by ordering alone on this machine.
+No full run of the new arrangement has been made, so the figures that follow are estimates by the planner from the table of the 49-minute run. With the proofs at 325 s and the mutants at 920 s in three slots each, the run takes 2,460 s after lint, about 42 minutes in all. With the proofs at 1,165 s, as on the last CI run, and a mutant stage half again as long (1,400 s) on its three slots, it takes 2,960 s, about 50 minutes. The table charges each step all its slots for its whole time, although the mutant stage of the 49-minute run used about two cores on average, so the real figure should lie near the lower end. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour cannot be reached by ordering alone on this machine.
