@@ -31,6 +31,7 @@ MEASURES = {
     "reconfig": ("reconfig_run",),
 }
 RUNNING_STEPS = set()
+NOT_RUN = set()
 UNIT_SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
 
@@ -198,7 +199,11 @@ def start_all(jobs, slots, root, build, limits, results):
         except Exception as err:  # noqa: BLE001
             # A job that could not be run is a failed job, never a missing one.
             log = build / ("ci" if job[2] == "step" else "tests") / f"{job[0]}.log"
-            results.put((job[0], False, 0.0, f"run_tests: {job[0]} did not run: {err}\n", log))
+            NOT_RUN.add(job[0])
+            message = f"run_tests: {job[0]} did not run: {err}\n"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            log.write_text(message)
+            results.put((job[0], False, 0.0, message, log))
         finally:
             slots.give(job[3])
 
@@ -296,7 +301,7 @@ def main():
                 print(output.rstrip("\n"), flush=True)
                 continue
             for line in output.splitlines():
-                if line.startswith("WORST") or line.startswith("MEASURE"):
+                if line.startswith(("WORST", "MEASURE", "run_tests:")):
                     print(f"      {line}")
                 if line.startswith("MEASURE reconfig "):
                     totals["runs"] = totals.get("runs", 0) + 1
@@ -318,6 +323,12 @@ def main():
         print(f"run_tests: half again as long as {DURATIONS} lists: {', '.join(slower)}")
     print(f"run_tests: {time.time() - start:.0f} s of wall time on {slots_text}")
     print(f"{passed} passed, {len(failed)} failed")
+
+    # A job that could not be started ends the run with its own code, so that no caller takes
+    # it for a test that ran and failed.
+    if NOT_RUN:
+        print(f"run_tests: could not be run: {' '.join(sorted(NOT_RUN))}")
+        return 2
     return 1 if failed else 0
 
 
