@@ -1546,7 +1546,7 @@ Continuous integration
      - ``MUTANT_JOBS`` (3)
      - ``make mutants`` with ``NPROC`` set to ``MUTANT_JOBS``
 
-The machine therefore never runs more jobs than it has slots, and no step waits for the tests to end.
+The runner never starts more jobs than it has slots, and no step waits for the tests to end. Note that the equivalence proof of mutant row 58 runs two solver jobs in one of the mutants' slots.
 
 Order
 ~~~~~
