@@ -30,7 +30,7 @@ MEASURES = {
     "failover": ("oc_failover",),
     "reconfig": ("reconfig_run",),
 }
-RUNNING_STEPS = set()
+RUNNING = {}
 NOT_RUN = set()
 UNIT_SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
@@ -69,8 +69,7 @@ def run(job, root, build, timeout):
     step = kind == "step"
     proc = subprocess.Popen(argv, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=step)
-    if step:
-        RUNNING_STEPS.add(proc)
+    RUNNING[proc] = step
     try:
         output, _ = proc.communicate(timeout=timeout)
         code = proc.returncode
@@ -80,7 +79,7 @@ def run(job, root, build, timeout):
         output += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
         code = -1
     finally:
-        RUNNING_STEPS.discard(proc)
+        RUNNING.pop(proc, None)
     log.write_text(output)
     elapsed = time.time() - start
     if kind == "step":
@@ -309,9 +308,11 @@ def main():
                         key, _, value = word.partition("=")
                         if value.isdigit():
                             totals[key] = totals.get(key, 0) + int(value)
-    finally:
-        for proc in list(RUNNING_STEPS):
-            stop(proc, True)
+    except KeyboardInterrupt:
+        for proc, group in list(RUNNING.items()):
+            stop(proc, group)
+        print("run_tests: interrupted", flush=True)
+        os._exit(130)
 
     if totals:
         summary = " ".join(f"{key}={value}" for key, value in totals.items())
