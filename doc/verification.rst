@@ -1595,7 +1595,7 @@ The last full run on the developers' machine took 2,964 s (49 minutes) from a cl
 
 Replaying the logged test times in the old order (by switch count) leaves the eight test slots idle for only 57 slot-seconds, because that order already started the seven-switch tests first. The run used 19,017 CPU-seconds of the 23,712 that eight cores give in that time. Since the tests kept eight jobs on the eight cores (eleven while the proofs ran), nearly all of the 4,700 idle core-seconds fall in the serial stages, mostly in the mutant stage, where the proof of row 58 ran on after the simulated rows had ended. The last CI run on record took 3,149 s, with the proofs at 1,165 s beside the tests and three of them past their earlier limits.
 
-The simulator's cache holds the elaborated design of each configuration, which takes a few seconds to make (about 7 CPU-seconds for seven switches) and is shared by every test of that configuration. It also lets a run that repeats the last run of a configuration exactly skip most of its work. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 214 after a run of itself with another seed and 28 when repeated, and ``init_phase`` took 95 CPU-seconds at first and 19 to 24 when repeated with another ``+rundir``, an extra plusarg or another seed, none of which changes what it draws. CI runs each test once, so only the design is shared, and the rest of a test's time is its own simulation. No build is repeated per test that one per configuration would save. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
+The simulator's cache holds the elaborated design of each configuration, which takes a few seconds to make (about 7 CPU-seconds for seven switches) and is shared by every test of that configuration. It also lets a run that repeats an earlier run of the same configuration skip most of its work. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 214 after a run of itself with another seed and 28 when repeated, and ``init_phase`` took 95 CPU-seconds at first and 12 to 24 when repeated with another ``+rundir``, an extra plusarg, another ``+seed`` or another simulator seed, which left its run unchanged. CI runs each test once, so only the design is shared, and the rest of a test's time is its own simulation. No build is repeated per test that one per configuration would save. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
 
 Subset run and estimate
 ~~~~~~~~~~~~~~~~~~~~~~~
