@@ -259,7 +259,9 @@ module tb;
       f = make_frame(i);
       while (i == LostEventFrame && !(f.is_ptp && f.act.ptp_event && f.rx_valid)) f = make_frame(i);
       if (i == NumFrames / 2) begin
-        // Reset while a frame is half sent, then the next one at once.
+        // Reset while a frame is half sent, then the next one at once. The half frame is
+        // expected too, because its first words can leave before the reset.
+        expect_q.push_back(f);
         send(f, 4);
         rst_n = 0;
         repeat (4) @(negedge clk);
