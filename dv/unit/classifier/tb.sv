@@ -451,9 +451,11 @@ module tb;
       end
       f = make_frame();
       if (i == NumFrames / 2) begin
-        // Reset in mid-frame, then the next frame in the first cycle after it.
+        // Reset in mid-frame, then the next frame in the first cycle after it. The cut frame's
+        // header record can leave before the reset, so it is expected as well.
         while (f.data.size() < 40) f = make_frame();
         out_q.push_back(f);
+        hdr_q.push_back(f);
         adm_q.push_back(f);
         send(f, 3);
         rst_n = 0;
