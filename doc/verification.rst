@@ -1088,15 +1088,16 @@ Cover points
      - none
 
 Both simulators
-  ``make test-unit-verilator`` builds every unit testbench in Verilator with ``VERILATOR_FLAGS`` of the Makefile, runs it and fails on a failed check, a failed assertion or a build that fails (``ONLY`` picks testbenches, ``VERILATOR_SEED`` sets ``+verilator+seed``). All 18 unit testbenches pass in it and in the simulator (``make test-unit``). From empty build folders it took 14 minutes with two jobs (``NPROC=2``) on a machine with a load of about 25 on eight cores, nearly all of it in the builds, and it is not part of ``make ci``. The two simulators draw different random values from one seed, so only the verdicts compare, not the figures. Five testbenches had passed in one simulator only, at the default seed or another, and each cause lay in a testbench or a checker, not in the RTL:
+  ``make test-unit-verilator`` builds every unit testbench in Verilator with ``VERILATOR_FLAGS`` of the Makefile, runs it and fails on a failed check, a failed assertion or a build that fails (``ONLY`` picks testbenches, ``VERILATOR_SEED`` sets ``+verilator+seed``). All 18 unit testbenches pass in it and in the simulator (``make test-unit``). From empty build folders it took 14 minutes with two jobs (``NPROC=2``) on a machine with a load of about 25 on eight cores, nearly all of it in the builds, and it is not part of ``make ci``. The two simulators draw different random values from one seed, so only the verdicts compare, not the figures. Six testbenches had passed in one simulator only, at the default seed or another, and each cause lay in a testbench or a checker, not in the RTL:
 
   - ``unit_pdelay`` flipped a random bit of a requestingPortIdentity or a sourcePortIdentity with ``x[$urandom_range(79)] ^= 1``. Verilator evaluates the index of a compound assignment twice, so it copied one bit onto another, and some wrong identities stayed right. The index is now drawn into a variable first, which keeps the simulator's draws as they were. ``unit_stepconv`` had the same line, which no check had caught.
   - ``unit_proxy`` kept an entry in its reference for a whole scrubber round after the entry's age reached the forget time, while the table may remove it earlier in that round, so a learn in that round could find a free way in the table where the reference found the set full, and the learn counts ended apart. The reference now follows the scrubber's order of sets and slots of the proxy table note, which also makes the lookups near an expiry exact.
   - ``unit_csr`` did not build in Verilator, because two assignment patterns left out a member (``multi_resp`` and ``bad_origin``). The simulator accepted them.
   - ``unit_stepconv`` with ``+seed=2`` failed ``a_patch_fifo_room`` in Verilator. The assertion required the patch FIFO never to be full, but the record in flight when records stop fills its fourth entry by design. It now requires that no Follow_Up match finds the FIFO full, and seeds 1 to 8 pass in both simulators.
   - ``unit_tc`` with ``+verilator+seed+7`` dereferenced a null frame. The frame that the test cuts with a reset was not in the model's queue, but its first words left before the reset, and its transmit event came during the reset. The cut frame is now expected too, and seeds 1 to 12 pass in Verilator and 1 to 7 in the simulator.
+  - ``unit_classifier`` failed in the simulator at seeds 3 and 4 in the same way: the header record of the frame cut by its reset left before the reset and met an empty queue. That record is now expected too, and seeds 1 to 10 pass in the simulator and 1 to 12 in Verilator.
 
-  With ``VERILATOR_SEED`` 1 to 12 every unit testbench passes. Runs of ``unit_pdelay`` and ``unit_proxy`` with ``--x-initial 0`` and with ``+verilator+seed`` 0, 1, 5 and 99 all passed, and seed 1 of both and seed 5 of ``unit_proxy`` gave the same figures with ``--x-initial 0`` as with ``unique``, so neither result depends on initial values. Before the fixes both failed with ``--x-initial 0`` as well, ``unit_pdelay`` at every seed tried and ``unit_proxy`` at seed 1 only, as the failures came from the stimulus that a seed draws. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+  With ``VERILATOR_SEED`` 1 to 12 every unit testbench passes, and so it does in the simulator at its seeds 1 to 6. Runs of ``unit_pdelay`` and ``unit_proxy`` with ``--x-initial 0`` and with ``+verilator+seed`` 0, 1, 5 and 99 all passed, and seed 1 of both and seed 5 of ``unit_proxy`` gave the same figures with ``--x-initial 0`` as with ``unique``, so neither result depends on initial values. Before the fixes both failed with ``--x-initial 0`` as well, ``unit_pdelay`` at every seed tried and ``unit_proxy`` at seed 1 only, as the failures came from the stimulus that a seed draws. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
 
 Formal proofs
 -------------
