@@ -23,7 +23,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI within half an hour
-     - ``.ci/run`` on a clean clone with an empty HOME took 49 minutes: lint, synthesis lint, the 20 proofs (325 s) beside 125 tests (about 37 minutes), the servo model and the mutants, among them the proofs of rows 56 and 58 (about 13 minutes). The seven-switch QuadBox tests take 10 to 19 minutes each beside the other jobs.
+     - ``.ci/run`` took 49 minutes on the developers' machine (3,149 s in the last CI run), with the servo model and the mutants after the tests. ``make ci`` now runs the proofs, the servo model and the mutants as steps of the test runner, in one set of job slots with the tests, longest first by ``dv/tests/test_durations.txt``. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour needs less simulation work, not another order.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - The whole top (444,491 cells, 143 macros, on the RTL before this tree's depth-path fixes and proxy table) went through ``make pnr`` to detailed routing in 87 minutes on four cores. After global routing the core clock met 2,500 ps with +70 ps (GMII receive +4,065 ps, transmit +3,098 ps) and hold missed by 0.06 ps at three write-data pins of the buffer's counter RAM. Detailed routing ended with 4,329 router DRC violations, 3,930 of them on M4 in the 2 um channels between register-file macros (``MACRO_PLACE_HALO`` of 2 um), and extraction refused the layout, so no sign-off report was written and ``make pnr`` fails. On the routed layout with placement wire estimates, the fast corner misses hold by up to 14.3 ps. This is one attempt of the layout. The depth paths of the Synthesis note are fixed in the RTL of this tree (servo, timestamp seconds, PTP and proxy counters, generator period counters, the buffer reader's action into the tagger, the queue's reservation total), except two single adds from the MAC's sample register (about -100 to -210 ps in the netlist before buffering), but neither synthesis nor layout was run on the merged tree.
    * - equivalence of the netlists with the RTL
@@ -84,8 +84,8 @@ Weaknesses
      - The identity is committed with each port's set like the node address. IEEE 1588 gives one clock one identity, so software must write the same value to every GMII port.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
      - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
-   * - ``unit_pdelay`` and ``unit_proxy`` pass in the simulator and fail in Verilator. In ``unit_pdelay`` the checks of port 4 disagree with the model from its first request on (874 of 555,947 checks). In ``unit_proxy`` the learn counts end two misses and two overflows short (5,872 and 4,794 against 5,874 and 4,796).
-     - Not traced. Both pass in ``make test``, which runs the simulator, so they stay off ``dv/tests/known_issues.txt``.
+   * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
+     - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, and CI is already past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from ``gmii_tx_rst_n[5]`` into the first synchronizer stages and reports -70 ps on them.
