@@ -77,6 +77,7 @@ TEST ?= apb_regs
 test-verilator:
 	mkdir -p $(BUILD)/verilator/n$(NODES)
 	verilator --binary $(VERILATOR_FLAGS) -j $(NPROC) -Wno-lint -Wno-style \
+		-fno-inline-funcs -Wno-IMPURE \
 		--timescale 1ns/1ps -GNUM_NODES=$(NODES) -Mdir $(BUILD)/verilator/n$(NODES) \
 		-f $(TOP_F) -f $(CHK_F) -f dv/tb/tb.f --top-module tb_top
 	$(BUILD)/verilator/n$(NODES)/Vtb_top +test=$(TEST) +seed=$(SEED) \

@@ -23,6 +23,15 @@ COVER_WAIVERS = "dv/coverage/cover_waivers.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
 TARGET = 90.0
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
+CONFIG = "dv/coverage/coverage.vlt"
+# Verilator inlines every task into its caller, which made one function of every test of
+# tb_top. The top-level testbench is built with each task and function as its own C++
+# function instead. IMPURE only warns that the scheduler does not look into such a function,
+# and the testbench tasks run in timed processes, which it handles.
+TOP_FLAGS = ["-fno-inline-funcs", "-Wno-IMPURE"]
+# The generated C++ is large, and at -O0 it builds several times faster than at -Os while
+# the tests run about as fast as in the simulator.
+CXX_OPT = os.environ.get("COV_CXX_OPT", "-O0")
 
 # Cover points of the test plan, by covergroup
 COVER_POINTS = {
@@ -59,7 +68,8 @@ def shipped_files(root):
 def verilator_base():
     flags = os.environ.get("VERILATOR_FLAGS", "--timing --assert -Wno-fatal").split()
     return ["verilator", "--binary", *flags, "-Wno-lint", "-Wno-style", "--timescale",
-            "1ns/1ps", *COVER_FLAGS]
+            "1ns/1ps", *COVER_FLAGS, "-MAKEFLAGS", f"OPT_FAST={CXX_OPT}", "-MAKEFLAGS", f"OPT_SLOW={CXX_OPT}",
+            CONFIG]
 
 
 def build(job, root, log_dir):
@@ -355,8 +365,8 @@ def main():
         plusargs = [word for word in row[2:] if word.startswith("+")]
         key = "top" + "".join("_" + word.replace("=", "").lower() for word in params)
         folder = build_dir / key
-        builds[key] = (key, verilator_base() + [
-            "-j", "2", *[f"-G{word}" for word in params], "-Mdir", os.path.relpath(folder, root),
+        builds[key] = (key, verilator_base() + TOP_FLAGS + [
+            "-j", str(args.jobs), *[f"-G{word}" for word in params], "-Mdir", os.path.relpath(folder, root),
             "-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top-module", "tb_top"], folder)
         label = f"{name}@{seed}"
         runs.append((label, [str(folder / "Vtb_top"), f"+test={name}", f"+seed={seed}",
@@ -373,15 +383,17 @@ def main():
 
     failed = []
     if not args.report_only and not args.no_build:
-        build_jobs = max(1, args.jobs // 2)
-        # The top builds are the slowest, so they go first
-        order = sorted(builds.values(), key=lambda job: not job[0].startswith("top"))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as pool:
-            for name, ok, elapsed, log in pool.map(lambda job: build(job, root, log_dir), order):
-                print(f"{'BUILT' if ok else 'FAIL':5} {name:40} {elapsed:7.1f} s  "
-                      f"{log.relative_to(root)}", flush=True)
-                if not ok:
-                    failed.append(f"build {name}")
+        # One top-level build at a time on every core, then the small unit builds side by side
+        tops = [job for key, job in builds.items() if key.startswith("top")]
+        units = [job for key, job in builds.items() if not key.startswith("top")]
+        for workers, group in ((1, tops), (args.jobs, units)):
+            with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+                for name, ok, elapsed, log in pool.map(lambda job: build(job, root, log_dir),
+                                                       group):
+                    print(f"{'BUILT' if ok else 'FAIL':5} {name:40} {elapsed:7.1f} s  "
+                          f"{log.relative_to(root)}", flush=True)
+                    if not ok:
+                        failed.append(f"build {name}")
         if failed:
             print("run_coverage: a build failed; nothing was run")
             return 1
