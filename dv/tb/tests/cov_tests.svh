@@ -105,3 +105,138 @@ task automatic test_ptp_port_kinds();
                 CNT_RX_GOOD, 1);
   end
 endtask
+
+// QUEUE CREDIT OF EVERY CLASS
+
+// Frames on one port that are host frames, in the order sent, with tags taken out
+function automatic int host_frames_in_order(string label, int port, bytes_t sent[$]);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+  int position = 0;
+  int found = 0;
+  foreach (phy.received[i]) begin
+    rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+        phy.received[i]);
+    bytes_t bytes;
+    if (rsp_model_pkg::model_is_supervision(frame)) continue;
+    bytes = untagged(phy.received[i]);
+    while (position < sent.size() && padded(sent[position]) != bytes) position++;
+    rsp_tb_env::check(position < sent.size() && phy.received[i].fcs_ok, $sformatf(
+                      "%s: port %0d frame %0d is no host frame in sending order (%s)", label, port,
+                      i, bytes_text(bytes)));
+    position++;
+    found++;
+  end
+  return found;
+endfunction
+
+function automatic int supervision_frames(int port);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+  int found = 0;
+  foreach (phy.received[i]) begin
+    found += rsp_model_pkg::model_is_supervision(
+        rsp_model_pkg::rsp_model_probe::from_tb(phy.received[i]));
+  end
+  return found;
+endfunction
+
+task automatic clear_received();
+  for (int port = 0; port < NUM_GMII; port++) rsp_tb_env::phy(0, port).received.delete();
+endtask
+
+// LOCAL_LIMIT is 4, so a few waiting entries of a class use up its credit on their port. Bursts
+// from the host to port 0 alone and to pair 0, and then maximum-size frames to pair 0 with a
+// supervision round every microsecond, are each delivered or refused destination by destination.
+// Every refused destination counts DROP_CREDIT of port 6, and every delivered frame is whole and
+// in order.
+task automatic test_queue_full();
+  localparam int Burst = 12;
+  localparam int Paced = 10;
+  rsp_axis_source        source = rsp_tb_env::host_tx(0);
+  rsp_apb_master         apb = rsp_tb_env::apb(0);
+  counters_t             earlier;
+  counters_t             later;
+  bytes_t                sent        [$];
+  bit             [31:0] sup_before;
+  bit             [31:0] sup_after;
+  int                    delivered;
+  int                    dropped;
+  int                    supervision;
+
+  bring_up(0);
+  setup_hsr(0);
+  apb.write_ok(REG_LOCAL_LIMIT, 32'd4);
+  source.gap_pct = 0;
+
+  // One port alone
+  read_counters(0, HOST_PORT, earlier);
+  for (int i = 0; i < Burst; i++) begin
+    bytes_t bytes = data_frame(PEER_ADDR, HOST_ADDR, 200).data;
+    sent.push_back(bytes);
+    source.send(bytes, 4'd8);
+  end
+  source.wait_idle(400_000);
+  wait_quiet(0);
+  read_counters(0, HOST_PORT, later);
+  delivered = host_frames_in_order("port 0 alone", 0, sent);
+  dropped = delta(earlier, later, CNT_DROP_CREDIT);
+  rsp_tb_env::check(delivered + dropped == Burst, $sformatf(
+                    "port 0 alone: %0d frames sent, %0d delivered and %0d refused", Burst,
+                    delivered, dropped));
+  rsp_tb_env::check(dropped > 0, "port 0 alone: no frame was refused");
+  for (int port = 1; port < NUM_GMII; port++) begin
+    rsp_tb_env::check(rsp_tb_env::phy(0, port).received.size() == 0, $sformatf(
+                      "port 0 alone: port %0d sent %0d frames", port,
+                      rsp_tb_env::phy(0, port).received.size()));
+  end
+  $display("queue_full: port 0 alone, %0d delivered and %0d refused", delivered, dropped);
+
+  // Both ports of pair 0
+  clear_received();
+  sent.delete();
+  read_counters(0, HOST_PORT, earlier);
+  for (int i = 0; i < Burst; i++) begin
+    bytes_t bytes = data_frame(GROUP_ADDR, HOST_ADDR, 200).data;
+    sent.push_back(bytes);
+    source.send(bytes, 4'd0);
+  end
+  source.wait_idle(400_000);
+  wait_quiet(0);
+  read_counters(0, HOST_PORT, later);
+  delivered = host_frames_in_order("pair 0", 0, sent) + host_frames_in_order("pair 0", 1, sent);
+  dropped = delta(earlier, later, CNT_DROP_CREDIT);
+  rsp_tb_env::check(delivered + dropped == 2 * Burst, $sformatf(
+                    "pair 0: %0d destinations, %0d delivered and %0d refused", 2 * Burst,
+                    delivered, dropped));
+  rsp_tb_env::check(dropped > 0, "pair 0: no destination was refused");
+  $display("queue_full: pair 0, %0d delivered and %0d refused", delivered, dropped);
+
+  // Supervision rounds while maximum-size frames keep both ports busy
+  clear_received();
+  sent.delete();
+  read_counters(0, HOST_PORT, earlier);
+  apb.read_ok(REG_SUP_SENT0, sup_before);
+  apb.write_ok(REG_SUP_INTERVAL, 32'd1);
+  apb.write_ok(REG_SUP_CTRL, 32'h1);
+  for (int i = 0; i < Paced; i++) begin
+    bytes_t bytes = data_frame(GROUP_ADDR, HOST_ADDR, 1518).data;
+    sent.push_back(bytes);
+    source.send(bytes, 4'd0);
+    source.wait_idle(400_000);
+    #6us;
+  end
+  apb.write_ok(REG_SUP_CTRL, 32'h0);
+  wait_quiet(0);
+  read_counters(0, HOST_PORT, later);
+  apb.read_ok(REG_SUP_SENT0, sup_after);
+  delivered = host_frames_in_order("paced", 0, sent) + host_frames_in_order("paced", 1, sent);
+  supervision = supervision_frames(0) + supervision_frames(1);
+  dropped = delta(earlier, later, CNT_DROP_CREDIT);
+  rsp_tb_env::check(delivered + supervision + dropped == 2 * (Paced + (sup_after - sup_before)),
+                    $sformatf({"paced: %0d host and %0d supervision frames to pair 0, ",
+                               "%0d and %0d delivered, %0d refused"}, Paced,
+                              sup_after - sup_before, delivered, supervision, dropped));
+  rsp_tb_env::check(sup_after - sup_before >= 4, $sformatf(
+                    "paced: only %0d supervision frames were taken", sup_after - sup_before));
+  $display("queue_full: paced, %0d host and %0d supervision frames delivered, %0d refused",
+           delivered, supervision, dropped);
+endtask

@@ -155,6 +155,7 @@ function automatic bit select_test(string name);
     "quadbox_park": rsp_tb_env::budget = 300_000;
     "quadbox_host_both": rsp_tb_env::budget = 200_000;
     "redbox_link_tagged": rsp_tb_env::budget = 200_000;
+    "queue_full": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -277,6 +278,7 @@ task automatic run_test(string name);
     "quadbox_park": test_quadbox_park();
     "quadbox_host_both": test_quadbox_host_both();
     "redbox_link_tagged": test_redbox_link_tagged();
+    "queue_full": test_queue_full();
     default: ;
   endcase
 endtask
