@@ -828,7 +828,8 @@ module tb;
     sts.valid = 6'b10_0101;
     for (int p = 0; p < NUM_GMII; p++) begin
       sts.port[p] = '{delay: $urandom, sample: $urandom, req_sent: $urandom, resp_rcvd: $urandom,
-                      resp_missed: $urandom, two_step: $urandom, resp_sent: $urandom};
+                      resp_missed: $urandom, two_step: $urandom, resp_sent: $urandom,
+                      multi_resp: $urandom};
     end
     pdelay_sts = sts;
     expect_read(BLK_PDELAY_BASE + REG_PD_VALID, 32'h25, "PD_VALID");
@@ -840,6 +841,7 @@ module tb;
       expect_read(pd_reg(p, REG_PD_RESP_MISSED), sts.port[p].resp_missed, "PD_RESP_MISSED");
       expect_read(pd_reg(p, REG_PD_TWO_STEP), sts.port[p].two_step, "PD_TWO_STEP");
       expect_read(pd_reg(p, REG_PD_RESP_SENT), sts.port[p].resp_sent, "PD_RESP_SENT");
+      expect_read(pd_reg(p, REG_PD_MULTI_RESP), sts.port[p].multi_resp, "PD_MULTI_RESP");
       begin
         logic [31:0] data;
         rd(port_reg(p, REG_PORT_STATUS), data, err);
@@ -926,7 +928,9 @@ module tb;
     expect_read(BLK_BMC_BASE + REG_BMC_GM_LO, 32'h0506_0708, "BMC_GM_LO");
     expect_read(BLK_BMC_BASE + REG_BMC_STATE, 32'h0100_4688, "BMC_STATE");
     @(negedge clk);
-    servo_evt = '{sample: 1'b1, pair: 1'b1, fu_lost: 1'b0, large_offset: 1'b1, step: 1'b0};
+    servo_evt = '{
+        sample: 1'b1, pair: 1'b1, fu_lost: 1'b0, large_offset: 1'b1, step: 1'b0, bad_origin: 1'b0
+    };
     bmc_evt = '{taken: 6'b10_1101, rate_drop: 6'b00_0011, changed: 6'b00_0100, gm_change: 1'b1};
     gen_evt = '{sync_sent: 1'b1, follow_up_sent: 1'b1, announce_sent: 1'b0, late: 1'b1};
     repeat (3) @(negedge clk);
