@@ -240,3 +240,115 @@ task automatic test_queue_full();
   $display("queue_full: paced, %0d host and %0d supervision frames delivered, %0d refused",
            delivered, supervision, dropped);
 endtask
+
+// PRP KEYS MET AGAIN ON THE INTERLINK
+
+// Good frames a port sent since its last clear
+function automatic void good_frames(int port, output bytes_t frames[$]);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+  frames.delete();
+  foreach (phy.received[i]) if (phy.received[i].fcs_ok) frames.push_back(phy.received[i].data);
+endfunction
+
+function automatic void check_host_once(string label, bytes_t expected);
+  rsp_axis_sink host = rsp_tb_env::host_rx(0);
+  rsp_tb_env::check(host.packets.size() == 1 && host.packets[0].data == expected, $sformatf(
+                    "%s: the host got %0d frames, expected the one frame once", label,
+                    host.packets.size()));
+endfunction
+
+// Pair 1 is an HSR-PRP RedBox on LAN B of PRP network 3. A frame with a trailer makes its table
+// request at its good end under the key of its source and trailer number, which a ring frame of
+// the same source and tag number shares. The request finds the ring ports firm after the same
+// frame came in before, sent-errored after an errored ring copy was cut through, and the egress
+// of a cut-through copy provisional while its ingress is still clear. Firm and provisional ports
+// are not sent the frame, the others and the host once are. Each step uses a source of its own,
+// because the interlink frame makes its source a proxy node, whose ring frames are removed.
+task automatic test_redbox_prp_repeat();
+  counters_t         earlier;
+  counters_t         later;
+  rsp_frame          plain;
+  rsp_frame          frame;
+  rsp_frame          copy_b;
+  rsp_frame          long_copy;
+  rsp_frame          short_frame;
+  bytes_t            seen       [$];
+  bit         [15:0] seq;
+
+  bring_up(0);
+  set_prp_redbox_pair1(0);
+  commit_ports(0, 7'h7F);
+  read_counters(0, 5, earlier);
+
+  // The same group frame twice from the PRP network
+  clear_all_ports(0);
+  plain = data_frame(GROUP_ADDR, SAN_ADDR + 48'h10, 100);
+  frame = new();
+  frame.data = trailer_bytes(plain.data, 4'hB, 16'h2345);
+  rsp_tb_env::phy(0, 5).send(frame);
+  wait_quiet(0);
+  rsp_tb_env::phy(0, 5).send(frame);
+  wait_quiet(0);
+  check_sent("interlink repeat", 2, '{tag_bytes(plain, 4'h7, 16'h2345)});
+  check_sent("interlink repeat", 3, '{tag_bytes(plain, 4'h7, 16'h2345)});
+  check_sent("interlink repeat", 5, '{});
+  check_host_once("interlink repeat", plain.data);
+
+  // A ring frame of another PRP network, then its number from the interlink
+  clear_all_ports(0);
+  ring_copies(data_frame(GROUP_ADDR, SAN_ADDR + 48'h11, 120), 16'h2400, frame, copy_b);
+  rsp_tb_env::phy(0, 2).send(frame);
+  wait_quiet(0);
+  plain = new();
+  plain.data = untagged(frame);
+  copy_b = new();
+  copy_b.data = trailer_bytes(plain.data, 4'hB, 16'h2400);
+  rsp_tb_env::phy(0, 5).send(copy_b);
+  wait_quiet(0);
+  check_sent("ring then interlink", 2, '{});
+  check_sent("ring then interlink", 3, '{frame.data});
+  check_sent("ring then interlink", 5, '{copy_b.data});
+  check_host_once("ring then interlink", plain.data);
+  read_counters(0, 5, later);
+  check_delta("repeats", 5, earlier, later, CNT_UNIQUE, 1);
+  check_delta("repeats", 5, earlier, later, CNT_DUPLICATE, 2);
+
+  // An errored ring copy cut through to port 3, then the same number from the interlink
+  clear_all_ports(0);
+  seq = 16'h2500;
+  ring_copies(data_frame(GROUP_ADDR, SAN_ADDR + 48'h12, 400), seq, frame, copy_b);
+  frame.fcs_bad = 1'b1;
+  rsp_tb_env::phy(0, 2).send(frame);
+  wait_quiet(0);
+  plain = new();
+  plain.data = untagged(frame);
+  copy_b = new();
+  copy_b.data = trailer_bytes(plain.data, 4'hB, seq);
+  rsp_tb_env::phy(0, 5).send(copy_b);
+  wait_quiet(0);
+  good_frames(2, seen);
+  rsp_tb_env::check(seen.size() == 1 && seen[0] == tag_bytes(plain, 4'h7, seq), $sformatf(
+                    "after an errored copy: port 2 sent %0d good frames, expected the tagged one",
+                    seen.size()));
+  good_frames(3, seen);
+  rsp_tb_env::check(seen.size() == 1 && seen[0] == tag_bytes(plain, 4'h7, seq), $sformatf(
+                    "after an errored copy: port 3 sent %0d good frames, expected the tagged one",
+                    seen.size()));
+  check_host_once("after an errored copy", plain.data);
+
+  // The interlink copy ends while a long ring copy is still cut through to port 3
+  clear_all_ports(0);
+  seq = 16'h2600;
+  ring_copies(data_frame(GROUP_ADDR, SAN_ADDR + 48'h13, 1400), seq, long_copy, copy_b);
+  short_frame = data_frame(GROUP_ADDR, SAN_ADDR + 48'h13, 60);
+  frame = new();
+  frame.data = trailer_bytes(short_frame.data, 4'hB, seq);
+  rsp_tb_env::phy(0, 2).send(long_copy);
+  #1us;
+  rsp_tb_env::phy(0, 5).send(frame);
+  wait_quiet(0);
+  check_sent("while cut through", 2, '{tag_bytes(short_frame, 4'h7, seq)});
+  check_sent("while cut through", 3, '{long_copy.data});
+  check_sent("while cut through", 5, '{});
+  check_host_once("while cut through", short_frame.data);
+endtask

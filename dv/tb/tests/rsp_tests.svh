@@ -156,6 +156,7 @@ function automatic bit select_test(string name);
     "quadbox_host_both": rsp_tb_env::budget = 200_000;
     "redbox_link_tagged": rsp_tb_env::budget = 200_000;
     "queue_full": rsp_tb_env::budget = 200_000;
+    "redbox_prp_repeat": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -279,6 +280,7 @@ task automatic run_test(string name);
     "quadbox_host_both": test_quadbox_host_both();
     "redbox_link_tagged": test_redbox_link_tagged();
     "queue_full": test_queue_full();
+    "redbox_prp_repeat": test_redbox_prp_repeat();
     default: ;
   endcase
 endtask
