@@ -352,3 +352,51 @@ task automatic test_redbox_prp_repeat();
   check_sent("while cut through", 5, '{});
   check_host_once("while cut through", short_frame.data);
 endtask
+
+// QUADBOX RING PORT ROLES
+
+// Every GMII port of one switch is a QuadBox port. A tagged group frame from each ring port in
+// turn goes to the other port of its ring and both ports of the other ring with its tag, and to
+// the host once. Then two copies of one frame come in on ports 0 and 2, the second while the
+// first is still cut through. Ports 1, 2 and 3 send the first copy once, and port 0 sends
+// nothing.
+task automatic test_quadbox_roles();
+  rsp_axis_sink host = rsp_tb_env::host_rx(0);
+  rsp_frame     frame;
+  rsp_frame     copy_b;
+  rsp_frame     late_copy;
+  bytes_t       seen     [$];
+
+  bring_up(0);
+  set_quadbox(0);
+  commit_ports(0, 7'h7F);
+
+  for (int ingress = 0; ingress < NUM_RING; ingress++) begin
+    string label = $sformatf("group frame from port %0d", ingress);
+    clear_all_ports(0);
+    ring_copies(data_frame(GROUP_ADDR, PEER_ADDR, 200), 16'h4100 + 16'(ingress), frame, copy_b);
+    if (ingress % 2 == 1) frame = copy_b;
+    rsp_tb_env::phy(0, ingress).send(frame);
+    wait_quiet(0);
+    for (int port = 0; port < NUM_GMII; port++) begin
+      if (port < NUM_RING && port != ingress) check_sent(label, port, '{frame.data});
+      else check_sent(label, port, '{});
+    end
+    check_host_once(label, untagged(frame));
+  end
+
+  clear_all_ports(0);
+  ring_copies(data_frame(GROUP_ADDR, PEER_ADDR, 1400), 16'h4200, frame, late_copy);
+  rsp_tb_env::phy(0, 0).send(frame);
+  #1us;
+  rsp_tb_env::phy(0, 2).send(late_copy);
+  wait_quiet(0);
+  check_sent("copies on both rings", 0, '{});
+  for (int port = 1; port < NUM_RING; port++) begin
+    good_frames(port, seen);
+    rsp_tb_env::check(seen.size() == 1 && seen[0] == frame.data, $sformatf(
+                      "copies on both rings: port %0d sent %0d good frames, expected one", port,
+                      seen.size()));
+  end
+  check_host_once("copies on both rings", untagged(frame));
+endtask

@@ -157,6 +157,7 @@ function automatic bit select_test(string name);
     "redbox_link_tagged": rsp_tb_env::budget = 200_000;
     "queue_full": rsp_tb_env::budget = 200_000;
     "redbox_prp_repeat": rsp_tb_env::budget = 200_000;
+    "quadbox_roles": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -281,6 +282,7 @@ task automatic run_test(string name);
     "redbox_link_tagged": test_redbox_link_tagged();
     "queue_full": test_queue_full();
     "redbox_prp_repeat": test_redbox_prp_repeat();
+    "quadbox_roles": test_quadbox_roles();
     default: ;
   endcase
 endtask
