@@ -17,6 +17,7 @@ import run_tests  # noqa: E402
 TOP_F = "rtl/rsp_top.f"
 CHK_F = "rtl/rsp_chk.f"
 TB_F = "dv/tb/tb.f"
+DISPATCH = "dv/tb/tests/rsp_tests.svh"
 TEST_LIST = "dv/coverage/cov_tests.txt"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 COVER_WAIVERS = "dv/coverage/cover_waivers.txt"
@@ -29,9 +30,10 @@ CONFIG = "dv/coverage/coverage.vlt"
 # function instead. IMPURE only warns that the scheduler does not look into such a function,
 # and the testbench tasks run in timed processes, which it handles.
 TOP_FLAGS = ["-fno-inline-funcs", "-Wno-IMPURE"]
-# The generated C++ is large, and at -O0 it builds several times faster than at -Os while
-# the tests run about as fast as in the simulator.
-CXX_OPT = os.environ.get("COV_CXX_OPT", "-O0")
+# The evaluation code is built at -O1, which the long top-level runs need. The rest of the
+# large generated C++ runs once and is built at -O0, which compiles several times faster.
+CXX_FAST = os.environ.get("COV_CXX_FAST", "-O1")
+CXX_SLOW = os.environ.get("COV_CXX_SLOW", "-O0")
 
 # Cover points of the test plan, by covergroup
 COVER_POINTS = {
@@ -68,8 +70,15 @@ def shipped_files(root):
 def verilator_base():
     flags = os.environ.get("VERILATOR_FLAGS", "--timing --assert -Wno-fatal").split()
     return ["verilator", "--binary", *flags, "-Wno-lint", "-Wno-style", "--timescale",
-            "1ns/1ps", *COVER_FLAGS, "-MAKEFLAGS", f"OPT_FAST={CXX_OPT}", "-MAKEFLAGS", f"OPT_SLOW={CXX_OPT}",
-            CONFIG]
+            "1ns/1ps", *COVER_FLAGS, "-MAKEFLAGS", f"OPT_FAST={CXX_FAST}",
+            "-MAKEFLAGS", f"OPT_SLOW={CXX_SLOW}", CONFIG]
+
+
+def cycle_budgets(root):
+    """Core-cycle budget of each top-level test, from its dispatch table."""
+    text = (root / DISPATCH).read_text()
+    return {name: int(value.replace("_", "")) for name, value in re.findall(
+        r'"(\w+)": rsp_tb_env::budget = ([\d_]+);', text)}
 
 
 def build(job, root, log_dir):
@@ -366,11 +375,12 @@ def main():
         key = "top" + "".join("_" + word.replace("=", "").lower() for word in params)
         folder = build_dir / key
         builds[key] = (key, verilator_base() + TOP_FLAGS + [
-            "-j", str(args.jobs), *[f"-G{word}" for word in params], "-Mdir", os.path.relpath(folder, root),
+            "-j", str(args.jobs), *[f"-G{word}" for word in params],
+            "-Mdir", os.path.relpath(folder, root),
             "-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top-module", "tb_top"], folder)
         label = f"{name}@{seed}"
         runs.append((label, [str(folder / "Vtb_top"), f"+test={name}", f"+seed={seed}",
-                             f"+rundir={build_dir / 'runs' / label}",
+                             *plusargs, f"+rundir={build_dir / 'runs' / label}",
                              "+verilator+error+limit+1000", f"+verilator+seed+{seed}"],
                       "top", key))
 
@@ -382,46 +392,75 @@ def main():
             sys.exit("run_coverage: --only names no row of the list")
 
     failed = []
-    if not args.report_only and not args.no_build:
-        # One top-level build at a time on every core, then the small unit builds side by side
-        tops = [job for key, job in builds.items() if key.startswith("top")]
-        units = [job for key, job in builds.items() if not key.startswith("top")]
-        for workers, group in ((1, tops), (args.jobs, units)):
-            with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-                for name, ok, elapsed, log in pool.map(lambda job: build(job, root, log_dir),
-                                                       group):
-                    print(f"{'BUILT' if ok else 'FAIL':5} {name:40} {elapsed:7.1f} s  "
-                          f"{log.relative_to(root)}", flush=True)
-                    if not ok:
-                        failed.append(f"build {name}")
-        if failed:
-            print("run_coverage: a build failed; nothing was run")
-            return 1
+
+    def report(state, name, elapsed, log):
+        print(f"{state:5} {name:40} {elapsed:7.1f} s  {log.relative_to(root)}", flush=True)
+
+    def verdict(label, ok):
+        if ok:
+            return "PASS"
+        if label.split("@", 1)[0] in known or label in known:
+            return "KNOWN"
+        failed.append(label)
+        return "FAIL"
 
     if not args.report_only:
-        # RUNS
-        jobs = []
+        run_jobs = {}
         for label, argv, kind, key in runs:
             data = data_dir / f"{label}.dat"
             argv = argv + [f"+verilator+coverage+file+{data}"]
-            jobs.append((label, argv, kind, log_dir / f"{label}.log", data))
+            run_jobs.setdefault(key, []).append((label, argv, kind, log_dir / f"{label}.log",
+                                                 data))
         if not args.only:
             for old in data_dir.glob("*.dat"):
                 old.unlink()
+
+        # BUILDS AND RUNS
+        # The top-level builds go first, one at a time on every core. Their tests and the unit
+        # testbenches, each built on one core and then run, then share the cores.
+        tops = [key for key in builds if key.startswith("top")]
+        units = [key for key in builds if not key.startswith("top")]
+        if not args.no_build:
+            for key in tops:
+                name, ok, elapsed, log = build(builds[key], root, log_dir)
+                report("BUILT" if ok else "FAIL", name, elapsed, log)
+                if not ok:
+                    failed.append(f"build {name}")
+            if failed:
+                print("run_coverage: a top-level build failed; nothing was run")
+                return 1
+
+        def unit_job(key):
+            results = []
+            if not args.no_build:
+                name, ok, elapsed, log = build(builds[key], root, log_dir)
+                results.append(("build", name, ok, elapsed, log))
+                if not ok:
+                    return results
+            for job in run_jobs[key]:
+                results.append(("run",) + run(job, root, args.timeout))
+            return results
+
+        def top_job(job):
+            return [("run",) + run(job, root, args.timeout)]
+
+        # Longest first, so that no long test ends the run alone. A top-level test is taken to
+        # run about 5,000 core cycles a second, and a unit testbench to take 200 s to build and run.
+        budgets = cycle_budgets(root)
+        work = [(budgets.get(job[0].split("@", 1)[0], 0) / 5000, top_job, job)
+                for key in tops for job in run_jobs[key]]
+        work += [(200, unit_job, key) for key in units]
+        work.sort(key=lambda item: -item[0])
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run, job, root, args.timeout) for job in jobs]
+            futures = [pool.submit(function, item) for _, function, item in work]
             for future in concurrent.futures.as_completed(futures):
-                label, ok, elapsed, log = future.result()
-                base = label.split("@", 1)[0]
-                if ok:
-                    state = "PASS"
-                elif base in known or label in known:
-                    state = "KNOWN"
-                else:
-                    state = "FAIL"
-                    failed.append(label)
-                print(f"{state:5} {label:40} {elapsed:7.1f} s  {log.relative_to(root)}",
-                      flush=True)
+                for step, name, ok, elapsed, log in future.result():
+                    if step == "build":
+                        report("BUILT" if ok else "FAIL", name, elapsed, log)
+                        if not ok:
+                            failed.append(f"build {name}")
+                    else:
+                        report(verdict(name, ok), name, elapsed, log)
 
     # MERGE
     every_run = [row[0] if row[0].startswith("unit_") else
