@@ -944,7 +944,7 @@ The run fails below 90 % of lines or of branches, on a build that fails, on any 
 Build
 ~~~~~
 
-Verilator inlines every task and function into its caller. With all tests in ``tb_top`` this made one function of the initial process of 347,000 lines, 349 MB of C++ in all, and that build did not finish. The top-level testbench is therefore built with ``-fno-inline-funcs``, which keeps every task and function a C++ function of its own, and the C++ shrinks to 45 MB. Verilator then warns (``IMPURE``) about every function that reads or writes a variable outside itself, because its scheduler does not look into functions that are not inlined. The warning is turned off with ``-Wno-IMPURE``. The testbench tasks run in timed processes, for which Verilator follows the variables such a function writes, and every top-level test passes in both simulators (see Results). Two RTL functions draw the warning as well, the frame builders of the PTP and supervision generators, for a parameter and for a temporary of Verilator's own, and neither changes during a run. The testbench sources are unchanged, and ``make test-verilator`` builds with the same two options.
+Verilator inlines every task and function into its caller. With all tests in ``tb_top`` this made one function of the initial process of 347,000 lines, 349 MB of C++ in all, and that build did not finish. The top-level testbench is therefore built with ``-fno-inline-funcs``, which keeps every task and function a C++ function of its own, and the C++ shrinks to 45 MB. Verilator then warns (``IMPURE``) about every function that reads or writes a variable outside itself, because its scheduler does not look into functions that are not inlined. The warning is turned off with ``-Wno-IMPURE``. The testbench tasks run in timed processes, for which Verilator follows the variables such a function writes, and every top-level test passes in both simulators (see Results). Two RTL functions draw the warning as well. The frame builder of the supervision generator does so for a temporary of Verilator's own. The frame builder of the PTP generator also reads the generator's settings and clock identity beside its arguments. It is called only in the clocked block that latches a frame, so only a change of those settings in the cycle a frame is latched could be read differently than in the simulator. No testbench code had to change for this, and ``make test-verilator`` builds with the same two options.
 
 The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at ``-O0`` (``COV_CXX_FAST`` and ``COV_CXX_SLOW`` change this). At ``-O0`` throughout, the top-level build took 4 minutes and ``apb_regs`` took 9.2 s of processor time. With ``-O1`` the build took 6 minutes and the test 1.6 s. Both builds ran on a machine loaded about five times over. The top-level builds go first, one at a time on every core of ``NPROC``. Then the top-level tests and the unit testbenches, each built on one core and then run, share ``NPROC`` cores.
 
