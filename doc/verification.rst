@@ -944,16 +944,16 @@ The run fails below 90 % of lines or of branches, on a build that fails, on any 
 Build
 ~~~~~
 
-Verilator inlines every task and function into its caller. With all tests in ``tb_top`` this made one function of the initial process of 347,000 lines, 349 MB of C++ in all, and that build did not finish. The top-level testbench is therefore built with ``-fno-inline-funcs``, which keeps every task and function a C++ function of its own, and the C++ shrinks to 45 MB. Verilator then warns (``IMPURE``) about every function that reads or writes a variable outside itself, because its scheduler does not look into functions that are not inlined. The warning is turned off with ``-Wno-IMPURE``. The testbench tasks run in timed processes, for which Verilator follows the variables such a function writes, and every top-level test passes in both simulators (see Results). Two RTL functions draw the warning as well. The frame builder of the supervision generator does so for a temporary of Verilator's own. The frame builder of the PTP generator also reads the generator's settings and clock identity beside its arguments. It is called only in the clocked block that latches a frame, so only a change of those settings in the cycle a frame is latched could be read differently than in the simulator. No testbench code had to change for this, and ``make test-verilator`` builds with the same two options.
+Verilator inlines every task and function into its caller. With all tests in ``tb_top`` this made one function of the initial process of 347,000 lines, 349 MB of C++ in all, and that build did not finish. The top-level testbench is therefore built with ``-fno-inline-funcs``, which keeps every task and function a C++ function of its own, and the C++ shrinks to 45 MB. Verilator then warns (``IMPURE``) about every function that reads or writes a variable outside itself, because its scheduler does not look into functions that are not inlined. The warning is turned off with ``-Wno-IMPURE``. The testbench tasks run in timed processes, for which Verilator follows the variables such a function writes, and every top-level test of the coverage list passes in both simulators (see Results). Two RTL functions draw the warning as well. The frame builder of the supervision generator does so for a temporary of Verilator's own. The frame builder of the PTP generator also reads the generator's settings and clock identity beside its arguments. It is called only in the clocked block that latches a frame, so only a change of those settings in the cycle a frame is latched could be read differently than in the simulator. No testbench code had to change for this, and ``make test-verilator`` builds with the same two options.
 
 The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at ``-O0`` (``COV_CXX_FAST`` and ``COV_CXX_SLOW`` change this). At ``-O0`` throughout, the top-level build took 4 minutes and ``apb_regs`` took 9.2 s of processor time. With ``-O1`` the build took 6 minutes and the test 1.6 s. Both builds ran on a machine loaded about five times over. The top-level builds go first, one at a time on every core of ``NPROC``. Then the top-level tests and the unit testbenches, each built on one core and then run, share ``NPROC`` cores.
 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: every single-switch test of the test list and every unit testbench. A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Twelve single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin`` and ``servo_time_set``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
-Three more tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
+Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 
 - ``queue_full`` sets ``LOCAL_LIMIT`` to 4 and sends bursts from the host to port 0 alone and to pair 0, then maximum-size frames to pair 0 with a supervision round every microsecond. Every destination must be delivered whole and in order or counted in ``DROP_CREDIT`` of port 6, and each burst must lose some. It fills the local and generator queues.
 - ``redbox_prp_repeat`` runs pair 1 as an HSR-PRP RedBox. An interlink frame with a trailer makes its table request under the key of its source and trailer number, which a ring frame of the same source and tag number shares. The request meets the ring ports firm after the same frame came in before, sent-errored after an errored ring copy was cut through, and, while a long ring copy is still cut through, the egress provisional and the ingress clear. Only the sent-errored and clear ports and the host (once) may be sent the frame, and the repeats count ``DUPLICATE`` of the interlink.
@@ -961,7 +961,6 @@ Three more tests of the list were written for the cover points and the duplicate
 
 Cover points
 ~~~~~~~~~~~~
-
 
 The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds into every switch, so they run in both simulators. ``rsp_cov_top`` samples the ports of ``rsp_top`` and the step converter and best-master events, ``rsp_cov_fwd`` the records and grants at the ports of forwarding, and ``rsp_cov_dupdisc`` the entry that each request of the duplicate table finds. Every bin is named and holds one value, so no cross or ``binsof`` is needed (Verilator ignores ``binsof``). ``get_coverage()`` returns 0 in Verilator, so ``make coverage`` reads each bin from the database. The simulator writes no coverage database, so each collector also tallies every value it samples and prints the tallies at the end of the run as ``COVER`` lines. ``make cover-points`` runs the tests of ``dv/coverage/cover_tests.txt`` in the simulator and maps the tallies to the same bins, by the bin values in the collectors' source. Both targets take the bins that no test of their list reaches from ``dv/coverage/cover_waivers.txt``, one bin and its reason a line, and fail on a bin that is neither hit nor listed.
 
@@ -998,7 +997,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-The first figures come from 62 of the 83 runs of ``dv/coverage/cov_tests.txt``, merged by ``python3 dv/coverage/run_coverage.py --report-only`` while ``make coverage`` was still running: every single-switch test of the list but ``commit_every_tx_cycle_256``, ``commit_tx_cut_256`` and ``quadbox_roles``, and none of the unit testbenches. Every one of the 62 passed in Verilator. No line is excluded. Both figures are above the 90 % target, and the run as a whole has not finished yet.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed (see Both simulators), so the target fails. The figures count the data of the 82 runs that passed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -1007,32 +1006,32 @@ The first figures come from 62 of the 83 runs of ``dv/coverage/cov_tests.txt``, 
      - Lines
      - Branches
    * - ``rtl/bmc``
-     - 82 of 88 (93.2 %)
+     - 87 of 88 (98.9 %)
      - 72 of 74 (97.3 %)
    * - ``rtl/bufmgr``
-     - 169 of 176 (96.0 %)
-     - 154 of 166 (92.8 %)
+     - 174 of 176 (98.9 %)
+     - 159 of 166 (95.8 %)
    * - ``rtl/classifier``
      - 148 of 148 (100.0 %)
-     - 68 of 70 (97.1 %)
+     - 69 of 70 (98.6 %)
    * - ``rtl/common``
      - 45 of 45 (100.0 %)
      - 39 of 40 (97.5 %)
    * - ``rtl/csr``
-     - 644 of 666 (96.7 %)
+     - 652 of 666 (97.9 %)
      - 130 of 134 (97.0 %)
    * - ``rtl/dupdisc``
      - 92 of 92 (100.0 %)
      - 71 of 71 (100.0 %)
    * - ``rtl/fwd``
      - 467 of 470 (99.4 %)
-     - 272 of 285 (95.4 %)
+     - 281 of 285 (98.6 %)
    * - ``rtl/host``
      - 96 of 96 (100.0 %)
      - 56 of 56 (100.0 %)
    * - ``rtl/mac``
-     - 121 of 137 (88.3 %)
-     - 121 of 124 (97.6 %)
+     - 125 of 137 (91.2 %)
+     - 123 of 124 (99.2 %)
    * - ``rtl/pdelay``
      - 161 of 161 (100.0 %)
      - 100 of 104 (96.2 %)
@@ -1041,77 +1040,10 @@ The first figures come from 62 of the 83 runs of ``dv/coverage/cov_tests.txt``, 
      - 49 of 50 (98.0 %)
    * - ``rtl/queue``
      - 150 of 158 (94.9 %)
-     - 64 of 68 (94.1 %)
+     - 65 of 68 (95.6 %)
    * - ``rtl/servo``
-     - 212 of 228 (93.0 %)
-     - 83 of 96 (86.5 %)
-   * - ``rtl/stepconv``
-     - 118 of 118 (100.0 %)
-     - 58 of 60 (96.7 %)
-   * - ``rtl/supgen``
-     - 61 of 64 (95.3 %)
-     - 43 of 46 (93.5 %)
-   * - ``rtl/tagger``
-     - 162 of 163 (99.4 %)
-     - 75 of 82 (91.5 %)
-   * - ``rtl/tc``
-     - 128 of 133 (96.2 %)
-     - 75 of 78 (96.2 %)
-   * - ``rtl/timebase``
-     - 30 of 30 (100.0 %)
-     - 42 of 44 (95.5 %)
-   * - ``rtl/top``
-     - 8 of 10 (80.0 %)
-     - 4 of 4 (100.0 %)
-   * - total
-     - 2,972 of 3,062 (97.1 %)
-     - 1,576 of 1,652 (95.4 %)
-
-Unit testbenches
-  The table gives the unit testbenches alone, built by Verilator with the coverage options of ``make coverage``, run, and counted by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_units.txt``. All 18 unit testbenches were built and run. 16 of them passed and are counted. ``unit_pdelay`` and ``unit_proxy`` failed (see below) and are not counted. These figures count only the RTL that a unit testbench instantiates, so they are not the figures of the switch. No line is excluded.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``rtl/bmc``
-     - 87 of 88 (98.9 %)
-     - 70 of 74 (94.6 %)
-   * - ``rtl/bufmgr``
-     - 169 of 171 (98.8 %)
-     - 152 of 158 (96.2 %)
-   * - ``rtl/classifier``
-     - 148 of 148 (100.0 %)
-     - 68 of 70 (97.1 %)
-   * - ``rtl/common``
-     - 38 of 38 (100.0 %)
-     - 36 of 36 (100.0 %)
-   * - ``rtl/csr``
-     - 593 of 662 (89.6 %)
-     - 137 of 140 (97.9 %)
-   * - ``rtl/dupdisc``
-     - 92 of 92 (100.0 %)
-     - 70 of 70 (100.0 %)
-   * - ``rtl/fwd``
-     - 376 of 405 (92.8 %)
-     - 216 of 258 (83.7 %)
-   * - ``rtl/host``
-     - 96 of 96 (100.0 %)
-     - 56 of 56 (100.0 %)
-   * - ``rtl/mac``
-     - 114 of 125 (91.2 %)
-     - 119 of 122 (97.5 %)
-   * - ``rtl/ptpgen``
-     - 71 of 72 (98.6 %)
-     - 52 of 52 (100.0 %)
-   * - ``rtl/queue``
-     - 133 of 141 (94.3 %)
-     - 63 of 66 (95.5 %)
-   * - ``rtl/servo``
-     - 198 of 206 (96.1 %)
-     - 85 of 92 (92.4 %)
+     - 220 of 228 (96.5 %)
+     - 90 of 96 (93.8 %)
    * - ``rtl/stepconv``
      - 118 of 118 (100.0 %)
      - 60 of 60 (100.0 %)
@@ -1119,20 +1051,24 @@ Unit testbenches
      - 63 of 64 (98.4 %)
      - 45 of 46 (97.8 %)
    * - ``rtl/tagger``
-     - 103 of 103 (100.0 %)
-     - 67 of 68 (98.5 %)
+     - 163 of 163 (100.0 %)
+     - 81 of 82 (98.8 %)
    * - ``rtl/tc``
      - 133 of 133 (100.0 %)
      - 77 of 78 (98.7 %)
    * - ``rtl/timebase``
      - 30 of 30 (100.0 %)
-     - 40 of 42 (95.2 %)
+     - 42 of 44 (95.5 %)
+   * - ``rtl/top``
+     - 8 of 10 (80.0 %)
+     - 4 of 4 (100.0 %)
    * - total
-     - 2,562 of 2,692 (95.2 %)
-     - 1,413 of 1,488 (95.0 %)
+     - 3,010 of 3,062 (98.3 %)
+     - 1,613 of 1,652 (97.6 %)
 
-Cover points
-  ``make cover-points`` ran the 27 tests of ``dv/coverage/cover_tests.txt`` in the simulator, and every one passed. The run took 20 min 27 s with three tests at a time on a loaded machine. The table gives the state of each cover point. The bins that were not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
+Both figures are above the 90 % target. ``build/coverage/missed.txt`` holds the 52 lines and 39 branch arms that no run reached.
+
+The table gives each cover point as read from the same database.
 
 .. list-table::
    :header-rows: 1
@@ -1156,8 +1092,8 @@ Cover points
      - 6 of 7
      - ``reg_live``
    * - Full queues of each class
-     - 1 of 4
-     - ``gen``, ``linklocal``, ``local_``
+     - 3 of 4
+     - ``linklocal``
    * - Each PTP message type on each port kind
      - 40 of 40
      - none
@@ -1168,8 +1104,13 @@ Cover points
      - 4 of 4
      - none
 
+The bins that are not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons. ``make cover-points`` was last run before ``queue_full`` and ``quadbox_roles`` joined ``dv/coverage/cover_tests.txt``, on 27 tests that all passed in the simulator. It has not been run on the current list.
+
 Both simulators
-  Two unit testbenches pass in the simulator and fail in Verilator. They are listed in the Known issues document. They stay off ``dv/tests/known_issues.txt``, because they pass in ``make test`` and the mutants of peer delay and the proxy table must be able to fail them. In ``unit_pdelay`` the checks of port 4 disagree with the model from its first request on (874 of 555,947 checks fail). In ``unit_proxy`` the learn counts end two misses and two overflows short (5,872 and 4,794 against 5,874 and 4,796). Neither has been traced yet. The other unit testbenches that ran passed in Verilator, and the tests of ``dv/coverage/cover_tests.txt`` passed in the simulator. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+  ``unit_pdelay`` and ``unit_proxy`` pass in the simulator and fail in Verilator, as before. In this run ``unit_pdelay`` stopped on its final check, and ``unit_proxy`` ended with 15,062 checks passed and one failed (learn misses 5,201, overflows 4,130). They are listed in the Known issues document and stay off ``dv/tests/known_issues.txt``, because they pass in ``make test`` and the mutants of peer delay and the proxy table must be able to fail them. Every other unit testbench and all 66 top-level tests of ``dv/coverage/cov_tests.txt`` passed in Verilator, so none of them differs from the simulator, in which no test of ``make test`` is known to fail. Of the new tests, ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` were also run and passed in the simulator. A seed need not give the same stimulus in both (``apb_regs`` saw its init phase end 40 ns apart), so the comparison is of verdicts only. The tests of several switches were not run in Verilator.
+
+In CI
+  ``make coverage`` is not yet part of ``make ci``. The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. ``unit_pdelay`` and ``unit_proxy`` are kept in it, so it fails as long as they do. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. It has not been run on its own. We propose that ``make ci`` run ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` beside the proofs and the simulations of ``ci-long``.
 
 Formal proofs
 -------------
