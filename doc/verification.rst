@@ -1110,7 +1110,7 @@ Both simulators
   ``unit_pdelay`` and ``unit_proxy`` pass in the simulator and fail in Verilator, as before. In this run ``unit_pdelay`` stopped on its final check, and ``unit_proxy`` ended with 15,062 checks passed and one failed (learn misses 5,201, overflows 4,130). They are listed in the Known issues document and stay off ``dv/tests/known_issues.txt``, because they pass in ``make test`` and the mutants of peer delay and the proxy table must be able to fail them. Every other unit testbench and all 66 top-level tests of ``dv/coverage/cov_tests.txt`` passed in Verilator, so none of them differs from the simulator, in which no test of ``make test`` is known to fail. Of the new tests, ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` were also run and passed in the simulator. A seed need not give the same stimulus in both (``apb_regs`` saw its init phase end 40 ns apart), so the comparison is of verdicts only. The tests of several switches were not run in Verilator.
 
 In CI
-  ``make coverage`` is not yet part of ``make ci``. The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. ``unit_pdelay`` and ``unit_proxy`` are kept in it, so it fails as long as they do. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. It has not been run on its own. We propose that ``make ci`` run ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` beside the proofs and the simulations of ``ci-long``.
+  ``make coverage`` is not yet part of ``make ci``. The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. ``unit_pdelay`` and ``unit_proxy`` are kept in it, so it fails as long as they do. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date, gave the same figures, and failed only on ``unit_pdelay`` and ``unit_proxy``. We propose that ``make ci`` run ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` beside the proofs and the simulations of ``ci-long``.
 
 Formal proofs
 -------------
