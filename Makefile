@@ -28,11 +28,13 @@ ci: lint elab
 # the servo model and the mutants as steps beside them, each in the slots it keeps busy.
 # The steps' make is named through STEP_MAKE, so that make -n prints this recipe and runs none of it.
 MUTANT_JOBS ?= 3
+COV_JOBS ?= 3
 STEP_MAKE = $(MAKE) --no-print-directory
 ci-long:
 	python3 dv/run_tests.py --all \
 		--step $(FORMAL_JOBS) formal "$(STEP_MAKE) formal" \
 		--step 1 servo-model "$(STEP_MAKE) servo-model" \
+		--step $(COV_JOBS) coverage "$(STEP_MAKE) coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=$(COV_JOBS)" \
 		--step $(MUTANT_JOBS) mutants "$(STEP_MAKE) mutants NPROC=$(MUTANT_JOBS)"
 
 # LINT
@@ -87,6 +89,7 @@ TEST ?= apb_regs
 test-verilator:
 	mkdir -p $(BUILD)/verilator/n$(NODES)
 	verilator --binary $(VERILATOR_FLAGS) -j $(NPROC) -Wno-lint -Wno-style \
+		-fno-inline-funcs -Wno-IMPURE \
 		--timescale 1ns/1ps -GNUM_NODES=$(NODES) -Mdir $(BUILD)/verilator/n$(NODES) \
 		-f $(TOP_F) -f $(CHK_F) -f dv/tb/tb.f --top-module tb_top
 	$(BUILD)/verilator/n$(NODES)/Vtb_top +test=$(TEST) +seed=$(SEED) \

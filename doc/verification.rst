@@ -931,7 +931,7 @@ Assumptions
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the shipped RTL and the cover points of the test plan in Verilator, because the simulator counts no line or branch coverage. The script ``dv/coverage/run_coverage.py`` builds the top-level testbench once for each ``NUM_NODES`` that the chosen tests need and each chosen unit testbench, all with ``--coverage-line --coverage-user`` and the bound checkers, runs the tests of ``dv/coverage/cov_tests.txt`` with their seeds, merges the databases with ``verilator_coverage --write`` and reports each RTL folder and the total. Only the files of ``rtl/rsp_top.f`` are counted. Bound checkers, the coverage collectors and all testbench code are left out, and the report says so.
+``make coverage`` measures line and branch coverage of the shipped RTL and the cover points of the test plan in Verilator, because the simulator counts no line or branch coverage. The script ``dv/coverage/run_coverage.py`` builds the top-level testbench once for each ``NUM_NODES`` that the chosen tests need and each chosen unit testbench, all with ``--coverage-line --coverage-user`` and the bound checkers, runs the tests of ``dv/coverage/cov_tests.txt`` with their seeds, merges the databases with ``verilator_coverage --write`` and reports each RTL folder and the total. Only the files of ``rtl/rsp_top.f`` are counted. ``dv/coverage/coverage.vlt`` turns the coverage points of the testbench and the bound checkers off, and the collectors keep theirs for the cover points. The report says that bound checkers and testbench code are not counted.
 
 The figures are taken from the merged database itself:
 
@@ -939,12 +939,25 @@ The figures are taken from the merged database itself:
 - A branch is one arm of an ``if``, ``case`` or conditional operator, again summed over instances.
 - A line listed in ``dv/coverage/exclusions.txt`` (``FILE:LINE`` and a reason) is removed from both counts. An entry without a reason, or one that names a line with no coverage point, fails the run.
 
-The run fails below 90 % of lines or of branches, on any test that fails or writes no coverage data (unless it is listed in ``dv/tests/known_issues.txt``), on a shipped file with code but no data, on a line of the database it cannot parse and on a cover point that was neither hit nor listed. ``make coverage`` is not yet part of ``make ci``, because its top-level build does not fit the budget (see Results).
+The run fails below 90 % of lines or of branches, on a build that fails, on any test that fails, crashes or writes no coverage data (unless it is listed in ``dv/tests/known_issues.txt``), on a shipped file with code but no data, on a line of the database it cannot parse and on a cover point that was neither hit nor listed. ``build/coverage/missed.txt`` lists every missed line and branch arm.
+
+Build
+~~~~~
+
+Verilator inlines every task and function into its caller. With all tests in ``tb_top`` this made one function of the initial process of 347,000 lines, 349 MB of C++ in all, and that build did not finish. The top-level testbench is therefore built with ``-fno-inline-funcs``, which keeps every task and function a C++ function of its own, and the C++ shrinks to 45 MB. Verilator then warns (``IMPURE``) about every function that reads or writes a variable outside itself, because its scheduler does not look into functions that are not inlined. The warning is turned off with ``-Wno-IMPURE``. The testbench tasks run in timed processes, for which Verilator follows the variables such a function writes, and every top-level test of the coverage list passes in both simulators (see Results). Two RTL functions draw the warning as well. The frame builder of the supervision generator does so for a temporary of Verilator's own. The frame builder of the PTP generator also reads the generator's settings and clock identity beside its arguments. It is called only in the clocked block that latches a frame, so only a change of those settings in the cycle a frame is latched could be read differently than in the simulator. No testbench code had to change for this, and ``make test-verilator`` builds with the same two options.
+
+The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at ``-O0`` (``COV_CXX_FAST`` and ``COV_CXX_SLOW`` change this). At ``-O0`` throughout, the top-level build took 4 minutes and ``apb_regs`` took 9.2 s of processor time. With ``-O1`` the build took 6 minutes and the test 1.6 s. Both builds ran on a machine loaded about five times over. The top-level builds go first, one at a time on every core of ``NPROC``. Then the top-level tests and the unit testbenches, each built on one core and then run, share ``NPROC`` cores.
 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: every single-switch test of the test list and every unit testbench. A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from. The report also writes every missed line and branch arm to ``build/coverage/missed.txt``.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Twelve single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin`` and ``servo_time_set``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+
+Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
+
+- ``queue_full`` sets ``LOCAL_LIMIT`` to 4 and sends bursts from the host to port 0 alone and to pair 0, then maximum-size frames to pair 0 with a supervision round every microsecond. Every destination must be delivered whole and in order or counted in ``DROP_CREDIT`` of port 6, and each burst must lose some. It fills the local and generator queues.
+- ``redbox_prp_repeat`` runs pair 1 as an HSR-PRP RedBox. An interlink frame with a trailer makes its table request under the key of its source and trailer number, which a ring frame of the same source and tag number shares. The request meets the ring ports firm after the same frame came in before, sent-errored after an errored ring copy was cut through, and, while a long ring copy is still cut through, the egress provisional and the ingress clear. Only the sent-errored and clear ports and the host (once) may be sent the frame, and the repeats count ``DUPLICATE`` of the interlink.
+- ``quadbox_roles`` makes every GMII port of one switch a QuadBox port and sends a tagged group frame from each ring port in turn, which must leave every other ring port with its tag and reach the host once. Then two copies of one frame come in on ports 0 and 2, the second while the first is still cut through, and ports 1, 2 and 3 must send the first copy once. It reaches every role of the ring ports with one switch, where the tests of the test list need seven.
 
 Cover points
 ~~~~~~~~~~~~
@@ -979,58 +992,58 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
      - ``cg_corner_top``, ``cg_corner_fwd``
      - a Sync held on one ring port that expires after its pair partner saw the later Follow_Up, a frame on a PRP LAN port whose last bytes carry the suffix and a LAN identifier but a wrong LSDU size, an HSR sequence number of 0 to 15 after one of 0xFFF0 or more on the same port, an errored end that turns header-time grants into sent-errored ones, a ``COMMIT`` write while a named port sends payload, and an Announce dropped by the rate limit
 
-``ptp_port_kinds`` (``dv/tb/tests/cov_tests.svh``, one switch) was added for the PTP cover point. Pair 0 is a PRP node and pair 1 an HSR-SAN RedBox, and all ten message types arrive once on LAN port 0, ring port 2, interlink 5 and from the host. Each of these ports must count ten good frames in ``RX_GOOD``, and no peer delay message of another clock may leave a GMII port. The pairs then change to an HSR-PRP RedBox and a PRP node, and one Sync on each of the three ports must be counted, so the test also reaches the remaining modes of both pairs.
+``ptp_port_kinds`` (``dv/tb/tests/cov_tests.svh``, one switch) was written for the PTP cover point. Pair 0 is a PRP node and pair 1 an HSR-SAN RedBox, and all ten message types arrive once on LAN port 0, ring port 2, interlink 5 and from the host. Each of these ports must count ten good frames in ``RX_GOOD``, and no peer delay message of another clock may leave a GMII port. The pairs then change to an HSR-PRP RedBox and a PRP node, and one Sync on each of the three ports must be counted, so the test also reaches the remaining modes of both pairs.
 
 Results
 ~~~~~~~
 
-We have not yet completed a run of ``make coverage``, so the 90 % target is not shown. The top-level testbench now elaborates in Verilator, but Verilator inlines every test task into the initial process of ``tb_top``. With coverage this gave 349 MB of C++ in 446 files, one of them a single function of 347,000 lines in a 27 MB file, and its compile did not finish (10 of about 330 objects after 8 minutes at ``-O0``, on a machine that other jobs kept loaded). Keeping the test tasks out of that process (as class methods, for example) is the likely remedy and has not been tried.
-
-Unit testbenches
-  The table gives the unit testbenches alone, built by Verilator with the coverage options of ``make coverage``, run, and counted by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_units.txt``. All 18 unit testbenches were built and run. 16 of them passed and are counted. ``unit_pdelay`` and ``unit_proxy`` failed (see below) and are not counted. These figures count only the RTL that a unit testbench instantiates, so they are not the figures of the switch. No line is excluded.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed (see Both simulators), so the target fails. The figures count the data of the 82 runs that passed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - RTL folder
      - Lines
      - Branches
    * - ``rtl/bmc``
      - 87 of 88 (98.9 %)
-     - 70 of 74 (94.6 %)
+     - 72 of 74 (97.3 %)
    * - ``rtl/bufmgr``
-     - 169 of 171 (98.8 %)
-     - 152 of 158 (96.2 %)
+     - 174 of 176 (98.9 %)
+     - 159 of 166 (95.8 %)
    * - ``rtl/classifier``
      - 148 of 148 (100.0 %)
-     - 68 of 70 (97.1 %)
+     - 69 of 70 (98.6 %)
    * - ``rtl/common``
-     - 38 of 38 (100.0 %)
-     - 36 of 36 (100.0 %)
+     - 45 of 45 (100.0 %)
+     - 39 of 40 (97.5 %)
    * - ``rtl/csr``
-     - 593 of 662 (89.6 %)
-     - 137 of 140 (97.9 %)
+     - 652 of 666 (97.9 %)
+     - 130 of 134 (97.0 %)
    * - ``rtl/dupdisc``
      - 92 of 92 (100.0 %)
-     - 70 of 70 (100.0 %)
+     - 71 of 71 (100.0 %)
    * - ``rtl/fwd``
-     - 376 of 405 (92.8 %)
-     - 216 of 258 (83.7 %)
+     - 467 of 470 (99.4 %)
+     - 281 of 285 (98.6 %)
    * - ``rtl/host``
      - 96 of 96 (100.0 %)
      - 56 of 56 (100.0 %)
    * - ``rtl/mac``
-     - 114 of 125 (91.2 %)
-     - 119 of 122 (97.5 %)
+     - 125 of 137 (91.2 %)
+     - 123 of 124 (99.2 %)
+   * - ``rtl/pdelay``
+     - 161 of 161 (100.0 %)
+     - 100 of 104 (96.2 %)
    * - ``rtl/ptpgen``
-     - 71 of 72 (98.6 %)
-     - 52 of 52 (100.0 %)
+     - 78 of 79 (98.7 %)
+     - 49 of 50 (98.0 %)
    * - ``rtl/queue``
-     - 133 of 141 (94.3 %)
-     - 63 of 66 (95.5 %)
+     - 150 of 158 (94.9 %)
+     - 65 of 68 (95.6 %)
    * - ``rtl/servo``
-     - 198 of 206 (96.1 %)
-     - 85 of 92 (92.4 %)
+     - 220 of 228 (96.5 %)
+     - 90 of 96 (93.8 %)
    * - ``rtl/stepconv``
      - 118 of 118 (100.0 %)
      - 60 of 60 (100.0 %)
@@ -1038,20 +1051,24 @@ Unit testbenches
      - 63 of 64 (98.4 %)
      - 45 of 46 (97.8 %)
    * - ``rtl/tagger``
-     - 103 of 103 (100.0 %)
-     - 67 of 68 (98.5 %)
+     - 163 of 163 (100.0 %)
+     - 81 of 82 (98.8 %)
    * - ``rtl/tc``
      - 133 of 133 (100.0 %)
      - 77 of 78 (98.7 %)
    * - ``rtl/timebase``
      - 30 of 30 (100.0 %)
-     - 40 of 42 (95.2 %)
+     - 42 of 44 (95.5 %)
+   * - ``rtl/top``
+     - 8 of 10 (80.0 %)
+     - 4 of 4 (100.0 %)
    * - total
-     - 2,562 of 2,692 (95.2 %)
-     - 1,413 of 1,488 (95.0 %)
+     - 3,010 of 3,062 (98.3 %)
+     - 1,613 of 1,652 (97.6 %)
 
-Cover points
-  ``make cover-points`` ran the 27 tests of ``dv/coverage/cover_tests.txt`` in the simulator, and every one passed. The run took 20 min 27 s with three tests at a time on a loaded machine. The table gives the state of each cover point. The bins that were not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
+Both figures are above the 90 % target. ``build/coverage/missed.txt`` holds the 52 lines and 39 branch arms that no run reached.
+
+The table gives each cover point as read from the same database.
 
 .. list-table::
    :header-rows: 1
@@ -1075,8 +1092,8 @@ Cover points
      - 6 of 7
      - ``reg_live``
    * - Full queues of each class
-     - 1 of 4
-     - ``gen``, ``linklocal``, ``local_``
+     - 3 of 4
+     - ``linklocal``
    * - Each PTP message type on each port kind
      - 40 of 40
      - none
@@ -1086,6 +1103,8 @@ Cover points
    * - Corner cases seen at the ports
      - 4 of 4
      - none
+
+The bins that are not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons. ``make cover-points`` was last run before ``queue_full`` and ``quadbox_roles`` joined ``dv/coverage/cover_tests.txt``, on 27 tests that all passed in the simulator. It has not been run on the current list.
 
 Both simulators
   ``make test-unit-verilator`` builds every unit testbench in Verilator with ``VERILATOR_FLAGS`` of the Makefile, runs it and fails on a failed check, a failed assertion or a build that fails (``ONLY`` picks testbenches, ``VERILATOR_SEED`` sets ``+verilator+seed``). All 18 unit testbenches pass in it and in the simulator (``make test-unit``). From empty build folders it took 14 minutes with two jobs (``NPROC=2``) on a machine with a load of about 25 on eight cores, nearly all of it in the builds, and it is not part of ``make ci``. The two simulators draw different random values from one seed, so only the verdicts compare, not the figures. Six testbenches had passed in one simulator only, at the default seed or another, and each cause lay in a testbench or a checker, not in the RTL:
@@ -1097,7 +1116,11 @@ Both simulators
   - ``unit_tc`` with ``+verilator+seed+7`` dereferenced a null frame. The frame that the test cuts with a reset was not in the model's queue, but its first words left before the reset, and its transmit event came during the reset. The cut frame is now expected too, and seeds 1 to 12 pass in Verilator and 1 to 7 in the simulator.
   - ``unit_classifier`` failed in the simulator at seeds 3 and 4 in the same way: the header record of the frame cut by its reset left before the reset and met an empty queue. That record is now expected too, and seeds 1 to 10 pass in the simulator and 1 to 12 in Verilator.
 
-  With ``VERILATOR_SEED`` 1 to 12 every unit testbench passes, and so it does in the simulator at its seeds 1 to 6. Runs of ``unit_pdelay`` and ``unit_proxy`` with ``--x-initial 0`` and with ``+verilator+seed`` 0, 1, 5 and 99 all passed, and seed 1 of both and seed 5 of ``unit_proxy`` gave the same figures with ``--x-initial 0`` as with ``unique``, so neither result depends on initial values. Before the fixes both failed with ``--x-initial 0`` as well, ``unit_pdelay`` at every seed tried and ``unit_proxy`` at seed 1 only, as the failures came from the stimulus that a seed draws. No top-level test has run in Verilator yet, so the two simulators have not been compared on the top-level subset. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+  With ``VERILATOR_SEED`` 1 to 12 every unit testbench passes, and so it does in the simulator at its seeds 1 to 6. Runs of ``unit_pdelay`` and ``unit_proxy`` with ``--x-initial 0`` and with ``+verilator+seed`` 0, 1, 5 and 99 all passed, and seed 1 of both and seed 5 of ``unit_proxy`` gave the same figures with ``--x-initial 0`` as with ``unique``, so neither result depends on initial values. Before the fixes both failed with ``--x-initial 0`` as well, ``unit_pdelay`` at every seed tried and ``unit_proxy`` at seed 1 only, as the failures came from the stimulus that a seed draws. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
+  Of the top-level tests, all 66 of ``dv/coverage/cov_tests.txt`` passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
+
+In CI
+  The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
 
 Formal proofs
 -------------
