@@ -25,7 +25,7 @@ ci: lint elab
 	$(MAKE) --no-print-directory ci-long
 
 # The test runner keeps NPROC job slots busy with the tests, longest first, and runs the proofs,
-# the servo model and the mutants as steps beside them, each in the slots it keeps busy.
+# the servo model, the coverage subset and the mutants as steps beside them, each in the slots it keeps busy.
 # The steps' make is named through STEP_MAKE, so that make -n prints this recipe and runs none of it.
 MUTANT_JOBS ?= 3
 COV_JOBS ?= 3
