@@ -114,6 +114,33 @@ def job_weight(job):
     return 2 * (nodes[0] if nodes else 1)
 
 
+# MEASURE reconfig_load pair0 min=A mean=B max=C pair1 min=D mean=E max=F all_mean=G time_us=H
+def parse_load(line):
+    load = {}
+    prefix = ""
+    for word in line.split()[2:]:
+        key, _, value = word.partition("=")
+        if not value:
+            prefix = key + "_"
+        else:
+            load[(prefix if key in ("min", "mean", "max") else "") + key] = float(value)
+    return load
+
+
+# Lowest and highest over the runs, means weighted by each run's time with traffic
+def load_summary(loads):
+    time_us = sum(load["time_us"] for load in loads)
+    words = [f"runs={len(loads)}"]
+    for pair in ("pair0", "pair1"):
+        words.append(f"{pair} min={min(load[pair + '_min'] for load in loads):.3f}")
+        mean = sum(load[pair + "_mean"] * load["time_us"] for load in loads) / time_us
+        words.append(f"mean={mean:.3f}")
+        words.append(f"max={max(load[pair + '_max'] for load in loads):.3f}")
+    mean = sum(load["all_mean"] * load["time_us"] for load in loads) / time_us
+    words.append(f"all_mean={mean:.3f} time_us={time_us:.1f}")
+    return " ".join(words)
+
+
 def main():
     parser = argparse.ArgumentParser()
     group = parser.add_mutually_exclusive_group(required=True)
@@ -163,6 +190,7 @@ def main():
     passed = 0
     known_failed = []
     totals = {}
+    loads = []
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run, job, root, build, args.timeout) for job in jobs]
@@ -189,10 +217,14 @@ def main():
                         key, _, value = word.partition("=")
                         if value.isdigit():
                             totals[key] = totals.get(key, 0) + int(value)
+                if line.startswith("MEASURE reconfig_load "):
+                    loads.append(parse_load(line))
 
     if totals:
         summary = " ".join(f"{key}={value}" for key, value in totals.items())
         print(f"TOTAL reconfig {summary} wall_s={time.time() - start:.0f}")
+    if loads:
+        print(f"TOTAL reconfig_load {load_summary(loads)}")
 
     for name in known_failed:
         print(f"known issue, still failing: {name}")
