@@ -35,6 +35,8 @@ class rc_frame_rec;
   realtime        last_seen;
   int             host_count[RC_NODES][NUM_PAIRS];
   int             wire_count[RC_NODES][ NUM_GMII];
+  realtime        wire_first[RC_NODES][ NUM_GMII];  // first good copy out of each port
+  realtime        leave_by[ NUM_GMII];  // a copy queued at the source has left by then
 endclass
 
 class rsp_model_reconfig;
@@ -198,6 +200,8 @@ class rsp_model_reconfig;
       unknown_seen++;
       return;
     end
+    if (frames[id].wire_count[node][port] == 0 || at < frames[id].wire_first[node][port])
+      frames[id].wire_first[node][port] = at;
     frames[id].wire_count[node][port]++;
     if (at > frames[id].last_seen) frames[id].last_seen = at;
   endfunction
@@ -263,6 +267,7 @@ class rsp_model_reconfig;
           int at = start;
           int out_port = (step > 0) ? 1 : 0;
           if (!first.enable[out_port]) continue;
+          if (start == frame.node && !left_source(frame, 0, out_port, from, to)) continue;
           for (int hop = 1; hop < RC_NODES; hop++) begin
             rc_pair_cfg_t cfg;
             at  = (at + step + RC_NODES) % RC_NODES;
@@ -283,8 +288,14 @@ class rsp_model_reconfig;
         // Network of two: the other node, over either cable
         int peer = start ^ 1;
         rc_pair_cfg_t cfg = cfg_at(peer, 1, frame.sent_at);
+        bit cable_ok = 1'b0;
         if (touched(peer, 1, from, to) || !same_kind(first.mode, cfg.mode)) continue;
-        if (!((first.enable[0] && cfg.enable[0]) || (first.enable[1] && cfg.enable[1]))) continue;
+        for (int role = 0; role < 2; role++) begin
+          if (first.enable[role] && cfg.enable[role] &&
+              (start != frame.node || left_source(frame, 1, role, from, to)))
+            cable_ok = 1'b1;
+        end
+        if (!cable_ok) continue;
         if (cfg.addr == frame.src) continue;
         reach[peer][1] = 1'b1;
         if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(
@@ -329,11 +340,40 @@ class rsp_model_reconfig;
     return frame.last_seen + AFTER_SEEN;
   endfunction
 
+  // Copies of host and interlink frames are local traffic, which waits behind every ring copy
+  // and leaves each port in the order it was queued. A copy that never left a port of its source
+  // may still have been queued there until a later frame of the same stream left that port, and
+  // a change of the source's pair up to then may have flushed it.
+  function void bound_departures();
+    realtime next_out[RC_NODES][2][NUM_GMII];
+    int id;
+    foreach (next_out[node, link, port]) next_out[node][link][port] = 1.0e18;
+    if (!frames.last(id)) return;
+    do begin
+      rc_frame_rec frame = frames[id];
+      for (int port = 0; port < NUM_GMII; port++) begin
+        frame.leave_by[port] = next_out[frame.node][frame.from_link][port];
+        if (frame.wire_count[frame.node][port] > 0 &&
+            frame.wire_first[frame.node][port] < next_out[frame.node][frame.from_link][port])
+          next_out[frame.node][frame.from_link][port] = frame.wire_first[frame.node][port];
+      end
+    end while (frames.prev(id));
+  endfunction
+
+  // Whether the copy into a ring port of the source left it, or the source's pair stayed
+  // untouched for as long as the copy may have waited there
+  function bit left_source(rc_frame_rec frame, int pair, int role, realtime from, realtime to);
+    int port = 2 * pair + role;
+    if (frame.wire_count[frame.node][port] > 0) return 1'b1;
+    return !touched(frame.node, pair, from, frame.leave_by[port] > to ? frame.leave_by[port] : to);
+  endfunction
+
   function void fail(string message, int max_report);
     if (failures.size() < max_report) failures.push_back(message);
   endfunction
 
   function void check(int max_report = 40);
+    bound_departures();
     foreach (frames[id]) begin
       rc_frame_rec frame = frames[id];
       realtime from = frame.sent_at;
