@@ -89,7 +89,9 @@ Stimulus log
   Every model writes what it drives into ``stimulus.log`` in the run folder, one line per event with the simulation time: each frame handed to a PHY model or the host source (length and an FNV-1a hash of its bytes), each APB write, reset, cable, cut and clock setting, the idle cycles the host source drew before each frame it delivered, and the cycles the host sink held ``TREADY`` low up to each frame. Two runs of one test and seed must give the same file.
 
 Stimulus determinism
-  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The runs below hold the testbench to this.
+  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
+
+  A few polling loops read counts that other testbench threads update on a clock edge, and they can wake in the same time step as that edge (``ring_drain`` every 200 ns, the ``wait_idle`` of the host source). Which of the two runs first is fixed for one build of the simulator, as the runs below show, but the language leaves it open, so another simulator may end such a wait one poll earlier or later.
 
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
@@ -98,6 +100,8 @@ Stimulus determinism runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We compared the stimulus logs of runs that must draw alike. Where two folders are named, they held checkouts of one commit at paths of different length, each built from an empty simulator cache, and their two runs overlapped in time.
+
+``python3 dv/tests/compare_checkouts.py NAME@SEED`` makes such a comparison for any row of the test lists. It clones the committed tree twice into a new temporary folder, at paths that differ by 74 characters, runs the test in both clones at once through ``make test-only`` with their own build folders, and compares ``stimulus.log`` line by line and every pcap file of the run byte by byte. It prints each test's verdict, the first line of ``stimulus.log`` that differs and each pcap file that differs, and it exits with 1 and keeps the clones when anything differs. The pcap files hold what every switch sent, so identical files also show that the switches behaved alike. Uncommitted changes are not part of the comparison.
 
 .. list-table::
    :header-rows: 1
@@ -118,8 +122,20 @@ We compared the stimulus logs of runs that must draw alike. Where two folders ar
      - two clones, paths of 12 and 80 characters
      - all 463 lines (96 host frames, 88 APB writes and the draws of every host source and sink), and the 48 pcap files of the run
      - identical, and both runs pass
+   * - ``reconfig_short``, seed 1 (four switches, 10 changes)
+     - two clones made by ``compare_checkouts.py``, paths of 25 and 99 characters, on a machine with a load average of 40 to 75
+     - all 654 lines (15 ``COMMIT`` writes, 5 of them inside a frame on the line) and the 48 pcap files
+     - identical, and both runs pass with the same ``MEASURE`` lines
+   * - ``reconfig_short``, seed 1
+     - one of those clones, run again with the simulator held to one thread
+     - all 654 lines and the 48 pcap files
+     - identical
+   * - ``reconfig_short``, seed 1
+     - one of those clones and the CI clone of an earlier commit, whose testbench differed by one line of the register test
+     - all 654 lines and the 48 pcap files
+     - identical
 
-The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced, and we found no part of the testbench that draws from anything but the seed. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
+The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced. No part of the testbench draws from anything but the seed, and neither the path, the simulator cache, the load of the machine nor the number of simulator threads changed a run above. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
 
 Top-level tests
 ---------------
@@ -1425,7 +1441,7 @@ Touched ports and the rule
 
 A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending. A QuadBox stands over a frame's window when its rings are joined for the whole window and no change touches its node within it. Both pairs of a QuadBox that joins or parts within the window count as touched.
 
-A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
+A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The copies that a host or interlink frame puts into the ring ports of its own pair are local traffic too, and under load they can wait long behind ring copies and earlier local copies. Local copies leave a port in the order they were queued, so a copy that never left a ring port of its source was still queued there, at the latest, until the next frame of the same stream (the node's host frames, or the frames of its interlink) left that port. When a change touches the source's pair before then, the paths that start at that port are not clean. The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
 
 For every frame and every destination whose pair is untouched over the frame's window:
 
