@@ -24,6 +24,7 @@ bit rc_ring_ended;
 int rc_ring_out_node;  // node with a ring port of pair 0 out of service, or -1
 int rc_pair_out_node[2];  // the same per network of pair 1
 int rc_kinds[string];
+realtime rc_offered[NUM_PAIRS];  // line time of the frames sent on each pair
 
 function automatic bit [47:0] rc_addr(int node, int pair, bit alternate);
   return 48'h0015_4E00_0010 + 48'(pair * 16 + node) + (alternate ? 48'h80 : 48'h0);
@@ -431,6 +432,7 @@ task automatic rc_traffic(int node, int pair);
     if (from_link) rsp_tb_env::phy(node, 4).send(frame);
     else rsp_tb_env::host_tx(node).send(frame.data, 4'(pair));
     line_time = 8ns * ((length < 60 ? 60 : length) + HSR_TAG_BYTES + 4 + 8 + 12);
+    rc_offered[pair] += line_time;
     #(line_time / rc_rate(node, pair) * (0.5 + $urandom_range(1000) / 1000.0));
   end
 endtask
@@ -589,9 +591,11 @@ task automatic rc_run(int changes);
       rc_model.duplicated, rc_model.stray, rc_model.loose, rc_model.touched_twice, rc_mid_frame,
       drops, flushed);
   $display(
-      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f all_mean=%0.3f time_us=%0.1f",
+      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f all_mean=%0.3f time_us=%0.1f offered_pair0=%0.3f offered_pair1=%0.3f",
       load[0][0], load[0][1], load[0][2], load[1][0], load[1][1], load[1][2],
-      (load[0][1] + load[1][1]) / 2.0, (traffic_to - traffic_from) / 1us);
+      (load[0][1] + load[1][1]) / 2.0, (traffic_to - traffic_from) / 1us,
+      rc_offered[0] / (4 * (traffic_to - traffic_from)),
+      rc_offered[1] / (4 * (traffic_to - traffic_from)));
 
   // A run cut short by +reconfig_stop_us reports the changes it ran.
   rsp_tb_env::check(rc_done == rc_target || stop_us > 0, $sformatf(
