@@ -114,7 +114,7 @@ def job_weight(job):
     return 2 * (nodes[0] if nodes else 1)
 
 
-# MEASURE reconfig_load pair0 min=A mean=B max=C pair1 min=D mean=E max=F all_mean=G time_us=H
+# MEASURE reconfig_load pair0 min=A mean=B max=C pair1 min=D mean=E max=F all_mean=G time_us=H ...
 def parse_load(line):
     load = {}
     prefix = ""
@@ -138,6 +138,10 @@ def load_summary(loads):
         words.append(f"max={max(load[pair + '_max'] for load in loads):.3f}")
     mean = sum(load["all_mean"] * load["time_us"] for load in loads) / time_us
     words.append(f"all_mean={mean:.3f} time_us={time_us:.1f}")
+    for key in ("offered_pair0", "offered_pair1"):
+        if all(key in load for load in loads):
+            mean = sum(load[key] * load["time_us"] for load in loads) / time_us
+            words.append(f"{key}={mean:.3f}")
     return " ".join(words)
 
 
