@@ -43,6 +43,7 @@ class rsp_model_reconfig;
   localparam realtime AFTER_SEEN = 2us;  // window end after the last sighting of a frame
   localparam realtime MIN_WINDOW = 5us;
   localparam realtime UNSEEN_WINDOW = 30us;  // window of a frame seen nowhere
+  localparam realtime LONGEST_FRAME = 12.5us;  // 1,536 bytes on the line, tag and preamble included
   localparam int HOST = 0;
   localparam int LINK = 1;
   localparam int EXPECT_NONE = 0;
@@ -57,6 +58,8 @@ class rsp_model_reconfig;
   realtime joined_from[RC_NODES][$];
   realtime joined_to[RC_NODES][$];
   rc_frame_rec frames[int];
+  realtime link_arrived[RC_NODES][NUM_PAIRS][$];  // ring copies that left an interlink, by arrival
+  realtime link_left_by[RC_NODES][NUM_PAIRS][$];  // and the earliest departure from there on
   bit quadbox_host_both = 1'b1;  // a QuadBox's host frames go into both rings
   int unknown_seen;
   int seen_errored;
@@ -360,6 +363,76 @@ class rsp_model_reconfig;
     end while (frames.prev(id));
   endfunction
 
+  // First copy on the receive lines of any ring port of a node, from the fixed cabling
+  function realtime arrival(rc_frame_rec frame, int node);
+    realtime first = 1.0e18;
+    int from_node[4] = '{(node + 3) % RC_NODES, (node + 1) % RC_NODES, node ^ 1, node ^ 1};
+    int from_port[4] = '{1, 0, 2, 3};
+    for (int i = 0; i < 4; i++) begin
+      if (frame.wire_count[from_node[i]][from_port[i]] > 0 &&
+          frame.wire_first[from_node[i]][from_port[i]] < first)
+        first = frame.wire_first[from_node[i]][from_port[i]];
+    end
+    return first;
+  endfunction
+
+  // Ring copies to an interlink are decided at their end and leave in that order. The interlink
+  // gets every frame of its ring and runs near its line rate, so a copy can wait there long after
+  // its last sighting elsewhere.
+  function void bound_link_departures();
+    for (int node = 0; node < RC_NODES; node++) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        realtime arrived[$];
+        realtime left[$];
+        int order[$];
+        realtime earliest = 1.0e18;
+        foreach (frames[id]) begin
+          rc_frame_rec frame = frames[id];
+          realtime at;
+          if (frame.node == node || frame.wire_count[node][link_port(pair)] == 0) continue;
+          at = arrival(frame, node);
+          if (at >= 1.0e18) continue;
+          arrived.push_back(at);
+          left.push_back(frame.wire_first[node][link_port(pair)]);
+        end
+        foreach (arrived[i]) order.push_back(i);
+        order.sort(i) with (arrived[i]);
+        link_arrived[node][pair].delete();
+        link_left_by[node][pair].delete();
+        foreach (order[i]) begin
+          link_arrived[node][pair].push_back(arrived[order[i]]);
+          link_left_by[node][pair].push_back(0.0);
+        end
+        for (int i = order.size() - 1; i >= 0; i--) begin
+          if (left[order[i]] < earliest) earliest = left[order[i]];
+          link_left_by[node][pair][i] = earliest;
+        end
+      end
+    end
+  endfunction
+
+  // Until when a copy that never left an interlink may have waited there
+  function realtime link_wait(rc_frame_rec frame, int node, int pair, bit own_link, realtime to);
+    realtime limit = to;
+    if (own_link) begin
+      if (frame.sent_at + UNSEEN_WINDOW > limit) limit = frame.sent_at + UNSEEN_WINDOW;
+      if (frame.leave_by[link_port(pair)] > limit) limit = frame.leave_by[link_port(pair)];
+    end else if (node != frame.node) begin
+      realtime after = arrival(frame, node) + LONGEST_FRAME;
+      int low = 0;
+      int high = link_arrived[node][pair].size();
+      if (after >= 1.0e18) return limit;
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (link_arrived[node][pair][middle] > after) high = middle;
+        else low = middle + 1;
+      end
+      if (low == link_arrived[node][pair].size()) return 1.0e18;
+      if (link_left_by[node][pair][low] > limit) limit = link_left_by[node][pair][low];
+    end
+    return limit;
+  endfunction
+
   // Whether the copy into a ring port of the source left it, or the source's pair stayed
   // untouched for as long as the copy may have waited there
   function bit left_source(rc_frame_rec frame, int pair, int role, realtime from, realtime to);
@@ -374,6 +447,7 @@ class rsp_model_reconfig;
 
   function void check(int max_report = 40);
     bound_departures();
+    bound_link_departures();
     foreach (frames[id]) begin
       rc_frame_rec frame = frames[id];
       realtime from = frame.sent_at;
@@ -395,8 +469,9 @@ class rsp_model_reconfig;
             // copy of that interlink, so it can still wait there after its ring copies have left.
             bit own_link = kind == LINK && node == frame.node && pair == frame.pair
                 && !frame.from_link;
-            realtime to_dest = (own_link && count == 0 && frame.sent_at + UNSEEN_WINDOW > to) ?
-                frame.sent_at + UNSEEN_WINDOW : to;
+            realtime to_dest = (kind == LINK && count == 0) ? link_wait(
+                frame, node, pair, own_link, to
+            ) : to;
             bit pair_touched = touched(node, pair, from, to_dest);
             string where = $sformatf(
                 "frame %0d (n%0d pair %0d %s to %012x, sent at %0.1f ns): %s of n%0d pair %0d",
