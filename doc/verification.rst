@@ -1393,9 +1393,9 @@ A ring link carries less than the sum of the shares, because the two copies of a
 - While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
 - While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
 
-A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line.
+A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs and the means weighted by each run's time with traffic. Interlinks are not counted in these figures.
 
-Ring frames go ahead of local frames and every link is offered less than its line rate, so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
+Ring frames go ahead of local frames and every link is offered less than its line rate (but see the overload after a PRP pair becomes a ring of two, under Results), so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 
 Changes
 ~~~~~~~
@@ -1441,7 +1441,17 @@ Touched ports and the rule
 
 A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending. A QuadBox stands over a frame's window when its rings are joined for the whole window and no change touches its node within it. Both pairs of a QuadBox that joins or parts within the window count as touched.
 
-A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The copies that a host or interlink frame puts into the ring ports of its own pair are local traffic too, and under load they can wait long behind ring copies and earlier local copies. Local copies leave a port in the order they were queued, so a copy that never left a ring port of its source was still queued there, at the latest, until the next frame of the same stream (the node's host frames, or the frames of its interlink) left that port. When a change touches the source's pair before then, the paths that start at that port are not clean. The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
+A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node.
+
+A copy that is still queued when its window ends can be flushed by a later change that takes its port out (``DROP_FLUSH``), as the specification allows. Under this load queues at three places can hold a copy that long, and the model extends the touched time of the port's pair for a copy that never left:
+
+- The copies of a host or interlink frame into the ring ports of its own pair are local traffic, which waits behind every ring copy and leaves each port in the order it was queued. Such a copy was queued at the latest until the next frame of the same stream (the node's host frames, or the frames of its interlink) left that port. When a change touches the source's pair before then, the paths that start at that port are not clean.
+- The copy of a host frame to its own node's interlink is local traffic too. It is judged over at least 30 µs and until the next host frame of that node left the interlink.
+- A RedBox interlink gets every frame of its ring and runs near its line rate, so ring copies queue there as well, and they leave in the order of their end records. An interlink that never sent a frame's copy counts as touched when a change touches its pair before the first departure of a ring copy that reached its node more than one longest frame (12.5 µs) after this frame did.
+
+The model does not extend the window for ring copies queued at ring ports along the path, which carry less than an interlink, and no failure of the runs below came from one.
+
+The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
 
 For every frame and every destination whose pair is untouched over the frame's window:
 
