@@ -134,6 +134,10 @@ We compared the stimulus logs of runs that must draw alike. Where two folders ar
      - one of those clones and the CI clone of an earlier commit, whose testbench differed by one line of the register test
      - all 654 lines and the 48 pcap files
      - identical
+   * - ``reconfig_run``, seeds 12, 13, 19 and 20 (four switches, 125 changes)
+     - one worktree, the run of ``make reconfig`` and a rerun after the delivery model and the load line had changed, at different loads of the machine
+     - all lines (6,246 to 7,065 per seed) and the 48 pcap files of each seed
+     - identical
 
 The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced. No part of the testbench draws from anything but the seed, and neither the path, the simulator cache, the load of the machine nor the number of simulator threads changed a run above. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
 
@@ -1472,78 +1476,189 @@ The test fails on any lost, duplicated or stray frame, a frame seen that was nev
 Results
 ~~~~~~~
 
-These runs used the load and the delivery model described above, on the RTL with QuadBox host frames into both rings, the QuadBox ingress mark and a parking slot per port.
+``make reconfig`` ran the ten seeds on this tree, four at a time beside the jobs of other worktrees, on a machine with a load average of 20 to 75. Seeds 11 and 14 to 18 passed. Seeds 12, 13, 19 and 20 failed on 5, 1, 2 and 1 destinations that the delivery model had held to the rule although the specification let them lose the frame:
+
+- In seeds 12 and 13 a copy of a host or interlink frame into one ring port of its source was still queued there when a later change took that port out. Port 2 of node 1 in seed 12 sent node 1's own frames up to about 60 µs after they were handed over, behind a backlog that built up after its network of two had turned from a PRP pair into a ring of two (see below), while their copies on the other port had long arrived.
+- In seed 19 two host frames of node 0 were still queued at node 0's own interlink, behind its ring copies, 32 and 55 µs after they were handed over, when a change took the interlink out.
+- In seed 20 a ring copy to the interlink of node 0 was queued there behind about 25 µs of earlier ring copies when a change took the interlink out.
+
+In each case the pcap file of the port shows it sending older copies up to the change and nothing of the frame after it, and the flushed copies are counted in ``DROP_FLUSH``. We changed the delivery model to hold such copies open (section Touched ports and the rule) and ran the four seeds again with ``make test-only``. Seeds 11 and 14 to 18 ran on the model before these changes. The changes only move destinations from the rule to open, so those runs could fail on the new model only through the floor of a quarter of the destinations held, which they meet with at least 8 points to spare.
+
+The rerun of each seed drew the same stimulus and gave the same pcap files as its first run, as the model only reads the results after the traffic.
+
+The table gives the run of each seed on the final model for seeds 12, 13, 19 and 20, and the run of ``make reconfig`` for the others.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Seed
      - Changes
-     - Frames
-     - Held to exactly once
-     - Lost
-     - Duplicated
-     - Other
-   * - ``reconfig_run`` seed 19 (QuadBox changes), run alone as ``make reconfig`` runs it
+     - Frames (held)
+     - Destinations held to the rule
+     - Lost, duplicated, stray
+     - ``DROP_FLUSH``
+     - Extra copies after a change of epoch
+     - Commits inside a frame
+     - Wall time (s)
+   * - 11
      - 125
-     - 1,250, of which 552 had a destination held to the rule
-     - 1,289 of 3,401 destinations (38 %)
-     - 0
-     - 0
-     - 0 stray, no drop, 23 ``DROP_FLUSH``, 201 extra copies after a change of epoch, 45 commits inside a frame
-   * - ``reconfig_run`` seed 11, run alone as ``make reconfig`` runs it
+     - 1,203 (480)
+     - 1,105 of 3,018 (37 %)
+     - 0, 0, 0
+     - 17
+     - 175
+     - 51
+     - 2,207
+   * - 12
      - 125
-     - 1,243, of which 499 had a destination held to the rule
-     - 1,113 of 3,179 destinations (35 %)
-     - 0
-     - 0
-     - 0 stray, no drop, 12 ``DROP_FLUSH``, 188 extra copies after a change of epoch, 50 commits inside a frame
-   * - ``reconfig_run`` seed 11 with ``+reconfig_stop_us=400``
-     - 52
-     - 520, of which 228 had a destination held to the rule
-     - 441 of 1,230 destinations (36 %)
-     - 0
-     - 0
-     - 0 stray, no drop, 4 ``DROP_FLUSH``, 69 extra copies after a change of epoch, 18 commits inside a frame
-   * - ``reconfig_short``, seeds 1 and 2
-     - 20
-     - 246, of which 137 had a destination held to the rule
-     - 250 of 506 destinations
-     - 0
-     - 0
-     - 0 stray, no drop, 3 ``DROP_FLUSH``, 8 commits inside a frame
+     - 1,278 (476)
+     - 1,049 of 3,260 (32 %)
+     - 0, 0, 0
+     - 31
+     - 208
+     - 46
+     - 1,427
+   * - 13
+     - 125
+     - 1,273 (563)
+     - 1,273 of 3,154 (40 %)
+     - 0, 0, 0
+     - 29
+     - 217
+     - 54
+     - 1,346
+   * - 14
+     - 125
+     - 1,135 (511)
+     - 1,304 of 3,077 (42 %)
+     - 0, 0, 0
+     - 38
+     - 138
+     - 50
+     - 2,468
+   * - 15
+     - 125
+     - 1,323 (576)
+     - 1,184 of 3,063 (39 %)
+     - 0, 0, 0
+     - 21
+     - 213
+     - 56
+     - 1,933
+   * - 16
+     - 125
+     - 1,392 (637)
+     - 1,445 of 3,407 (42 %)
+     - 0, 0, 0
+     - 25
+     - 203
+     - 63
+     - 1,750
+   * - 17
+     - 125
+     - 1,307 (516)
+     - 1,068 of 3,110 (34 %)
+     - 0, 0, 0
+     - 31
+     - 224
+     - 38
+     - 1,754
+   * - 18
+     - 125
+     - 1,353 (536)
+     - 1,162 of 3,463 (34 %)
+     - 0, 0, 0
+     - 40
+     - 217
+     - 66
+     - 1,650
+   * - 19 (QuadBox)
+     - 125
+     - 1,227 (542)
+     - 1,283 of 3,362 (38 %)
+     - 0, 0, 0
+     - 21
+     - 191
+     - 45
+     - 1,461
+   * - 20 (QuadBox)
+     - 125
+     - 1,382 (631)
+     - 1,479 of 3,831 (39 %)
+     - 0, 0, 0
+     - 24
+     - 213
+     - 62
+     - 1,481
 
-The offered shares are those of the load table. The measured busy share of the links, as the mean over each pair's eight directed ring links over the whole time with traffic, was:
+Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without QuadBox changes) and sent 12,873 frames, of which 5,468 had a destination held to the rule. It held 12,352 of 32,745 destinations (38 %) to the exactly-once rule and found no frame lost, duplicated or stray, no drop counter above zero and 277 copies flushed. 531 commits fell inside a frame. The busy share of the links, as the mean over each pair's eight directed ring links over the time with traffic, and the share that each node offered, were:
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Seed
      - Ring of four
      - Networks of two
      - All ring links
-   * - seed 19
-     - 0.757 (0.685 to 0.810)
-     - 0.815 (0.784 to 0.858)
+     - Offered per node, pair 0 and pair 1
+   * - 11
+     - 0.785 (0.713 to 0.839)
+     - 0.834 (0.774 to 0.872)
+     - 0.810
+     - 0.273 and 0.725
+   * - 12
+     - 0.813 (0.757 to 0.888)
+     - 0.823 (0.777 to 0.884)
+     - 0.818
+     - 0.280 and 0.664
+   * - 13
+     - 0.769 (0.728 to 0.804)
+     - 0.834 (0.777 to 0.930)
+     - 0.801
+     - 0.274 and 0.692
+   * - 14
+     - 0.758 (0.717 to 0.768)
+     - 0.815 (0.779 to 0.903)
      - 0.786
-   * - seed 11
-     - 0.795 (0.738 to 0.874)
-     - 0.838 (0.798 to 0.867)
-     - 0.817
-   * - seed 11, to 400 µs
-     - 0.802 (0.691 to 0.908)
-     - 0.821 (0.711 to 0.929)
-     - 0.811
-   * - ``reconfig_short`` seeds 1 and 2
-     - 0.847 and 0.846
-     - 0.878 and 0.911
-     - 0.862 and 0.878
+     - 0.267 and 0.639
+   * - 15
+     - 0.781 (0.735 to 0.834)
+     - 0.847 (0.791 to 0.871)
+     - 0.814
+     - 0.281 and 0.709
+   * - 16
+     - 0.780 (0.723 to 0.847)
+     - 0.837 (0.789 to 0.908)
+     - 0.809
+     - 0.273 and 0.731
+   * - 17
+     - 0.773 (0.668 to 0.873)
+     - 0.857 (0.813 to 0.894)
+     - 0.815
+     - 0.281 and 0.689
+   * - 18
+     - 0.777 (0.737 to 0.824)
+     - 0.869 (0.813 to 0.941)
+     - 0.823
+     - 0.281 and 0.710
+   * - 19
+     - 0.761 (0.698 to 0.816)
+     - 0.814 (0.783 to 0.845)
+     - 0.788
+     - 0.206 and 0.565
+   * - 20
+     - 0.770 (0.741 to 0.841)
+     - 0.849 (0.808 to 0.882)
+     - 0.809
+     - 0.215 and 0.650
 
-The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seed 19 runs below seed 11. A link near line rate can read slightly over 1.0 in a short run, because a frame whose SFD falls just before the end of the traffic counts whole.
+Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.6 %. The requirement of links at least 80 % busy on average is therefore met over the ring links taken together and on the networks of two, but not on the ring of four. The interlinks, which also carry traffic, are not measured. The offered shares are the line time that each node handed over per pair divided by the time with traffic. For seeds 11 and 14 to 18, which ran before the run printed them, we computed them in the same way from the frames in ``stimulus.log``.
 
-The full ``make reconfig`` of the ten seeds was not run on this load and model, only seeds 11 and 19 of it, so the 1,000 changes are not shown. The shorter seed 11 row stopped starting changes 400 µs after the traffic began and reports the changes it made. Seeds 19 and 11 took 1,106 s and 1,819 s of wall time on a loaded machine.
+The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seeds 19 and 20 offer less on both pairs.
 
-Before these changes, ``make reconfig`` ran 1,000 changes over seeds 11 to 18 with none lost or duplicated, with the links 67 to 75 % busy on average against 80 to 83 % offered, and seed 19 failed its coverage floor (21 %), because a standing QuadBox left every path through it open in the delivery model.
+The test sets each node's offer from the configuration it has recorded, and a change of a network of two records the new mode only when its last commit and epoch round are done. When a PRP pair turns into a ring of two, both nodes are HSR nodes before that and still offer the PRP share of 93 %, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds. The queues absorb this without a drop, but the local copies of that ring then wait for tens of microseconds, as in seed 12, and the busy shares of the networks of two include these bursts.
+
+``reconfig_short`` seed 1 on this tree (from the stimulus comparison above, on the model before these changes) made 10 changes with 114 frames, held 107 of 247 destinations to the rule and found none lost, duplicated or stray. Its links were 0.847 busy on the ring of four, 0.877 on the network of two and 0.862 over all ring links.
 
 Assumptions
 ~~~~~~~~~~~
