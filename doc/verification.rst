@@ -1482,11 +1482,11 @@ Results
 - In seed 19 two host frames of node 0 were still queued at node 0's own interlink, behind its ring copies, 32 and 55 µs after they were handed over, when a change took the interlink out.
 - In seed 20 a ring copy to the interlink of node 0 was queued there behind about 25 µs of earlier ring copies when a change took the interlink out.
 
-In each case the pcap file of the port shows it sending older copies up to the change and nothing of the frame after it, and the flushed copies are counted in ``DROP_FLUSH``. We changed the delivery model to hold such copies open (section Touched ports and the rule) and ran the four seeds again with ``make test-only``. Seeds 11 and 14 to 18 ran on the model before these changes. The changes only move destinations from the rule to open, so those runs could fail on the new model only through the floor of a quarter of the destinations held, which they meet with at least 8 points to spare.
+In each case the pcap file of the port shows it sending older copies up to the change and nothing of the frame after it, and the flushed copies are counted in ``DROP_FLUSH``. We changed the delivery model to hold such copies open (section Touched ports and the rule) and ran all ten seeds again on the final model with ``make test-only``, where every seed passed.
 
-The rerun of each seed drew the same stimulus and gave the same pcap files as its first run, as the model only reads the results after the traffic.
+The rerun of each seed drew the same stimulus and gave the same pcap files as its first run, as the model only reads the results after the traffic. The six seeds that had passed gave the same figures on the final model.
 
-The table gives the run of each seed on the final model for seeds 12, 13, 19 and 20, and the run of ``make reconfig`` for the others.
+The table gives the run of each seed on the final model. The wall times depend on the jobs beside the run: the same seeds took 1,638 to 2,768 s in the first ``make reconfig``, four at a time on the loaded machine, and seeds 17 and 18 took about 4 minutes on a quieter one.
 
 .. list-table::
    :header-rows: 1
@@ -1508,7 +1508,7 @@ The table gives the run of each seed on the final model for seeds 12, 13, 19 and
      - 17
      - 175
      - 51
-     - 2,207
+     - 677
    * - 12
      - 125
      - 1,278 (476)
@@ -1535,7 +1535,7 @@ The table gives the run of each seed on the final model for seeds 12, 13, 19 and
      - 38
      - 138
      - 50
-     - 2,468
+     - 672
    * - 15
      - 125
      - 1,323 (576)
@@ -1544,7 +1544,7 @@ The table gives the run of each seed on the final model for seeds 12, 13, 19 and
      - 21
      - 213
      - 56
-     - 1,933
+     - 688
    * - 16
      - 125
      - 1,392 (637)
@@ -1553,7 +1553,7 @@ The table gives the run of each seed on the final model for seeds 12, 13, 19 and
      - 25
      - 203
      - 63
-     - 1,750
+     - 697
    * - 17
      - 125
      - 1,307 (516)
@@ -1562,7 +1562,7 @@ The table gives the run of each seed on the final model for seeds 12, 13, 19 and
      - 31
      - 224
      - 38
-     - 1,754
+     - 258
    * - 18
      - 125
      - 1,353 (536)
@@ -1571,7 +1571,7 @@ The table gives the run of each seed on the final model for seeds 12, 13, 19 and
      - 40
      - 217
      - 66
-     - 1,650
+     - 212
    * - 19 (QuadBox)
      - 125
      - 1,227 (542)
@@ -1652,7 +1652,7 @@ Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without Q
      - 0.809
      - 0.215 and 0.650
 
-Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.6 %. The requirement of links at least 80 % busy on average is therefore met over the ring links taken together and on the networks of two, but not on the ring of four. The interlinks, which also carry traffic, are not measured. The offered shares are the line time that each node handed over per pair divided by the time with traffic. For seeds 11 and 14 to 18, which ran before the run printed them, we computed them in the same way from the frames in ``stimulus.log``.
+Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.6 %. The requirement of links at least 80 % busy on average is therefore met over the ring links taken together and on the networks of two, but not on the ring of four. The interlinks, which also carry traffic, are not measured. The offered shares are the line time that each node handed over per pair divided by the time with traffic. ``make reconfig`` prints these figures on its ``TOTAL reconfig_load`` line. The reruns on the final model were made in three groups, so we combined their ten load lines as that line does: ring of four 0.776 (0.668 to 0.888), networks of two 0.838 (0.774 to 0.941), all ring links 0.807, offered 0.261 and 0.675.
 
 The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seeds 19 and 20 offer less on both pairs.
 
