@@ -1658,7 +1658,7 @@ The ring of four stays below the networks of two because each RedBox interlink m
 
 The test sets each node's offer from the configuration it has recorded, and a change of a network of two records the new mode only when its last commit and epoch round are done. When a PRP pair turns into a ring of two, both nodes are HSR nodes before that and still offer the PRP share of 93 %, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds. The queues absorb this without a drop, but the local copies of that ring then wait for tens of microseconds, as in seed 12, and the busy shares of the networks of two include these bursts.
 
-``reconfig_short`` seed 1 on this tree (from the stimulus comparison above, on the model before these changes) made 10 changes with 114 frames, held 107 of 247 destinations to the rule and found none lost, duplicated or stray. Its links were 0.847 busy on the ring of four, 0.877 on the network of two and 0.862 over all ring links.
+``reconfig_short`` seeds 1 and 2 on the final model made 20 changes with 246 frames, held 250 of 506 destinations to the rule and found none lost, duplicated or stray, with the same figures as on the model before. Their links were 0.847 and 0.846 busy on the ring of four, 0.877 and 0.911 on the networks of two, and 0.862 and 0.878 over all ring links, with 0.294 and 0.629 offered per node on the two pairs.
 
 Assumptions
 ~~~~~~~~~~~
