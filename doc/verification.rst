@@ -89,7 +89,9 @@ Stimulus log
   Every model writes what it drives into ``stimulus.log`` in the run folder, one line per event with the simulation time: each frame handed to a PHY model or the host source (length and an FNV-1a hash of its bytes), each APB write, reset, cable, cut and clock setting, the idle cycles the host source drew before each frame it delivered, and the cycles the host sink held ``TREADY`` low up to each frame. Two runs of one test and seed must give the same file.
 
 Stimulus determinism
-  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The runs below hold the testbench to this.
+  A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
+
+  A few polling loops read counts that other testbench threads update on a clock edge, and they can wake in the same time step as that edge (``ring_drain`` every 200 ns, the ``wait_idle`` of the host source). Which of the two runs first is fixed for one build of the simulator, as the runs below show, but the language leaves it open, so another simulator may end such a wait one poll earlier or later.
 
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
@@ -98,6 +100,8 @@ Stimulus determinism runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We compared the stimulus logs of runs that must draw alike. Where two folders are named, they held checkouts of one commit at paths of different length, each built from an empty simulator cache, and their two runs overlapped in time.
+
+``python3 dv/tests/compare_checkouts.py NAME@SEED`` makes such a comparison for any row of the test lists. It clones the committed tree twice into a new temporary folder, at paths that differ by 74 characters, runs the test in both clones at once through ``make test-only`` with their own build folders, and compares ``stimulus.log`` line by line and every pcap file of the run byte by byte. It prints each test's verdict, the first line of ``stimulus.log`` that differs and each pcap file that differs, and it exits with 1 and keeps the clones when anything differs. The pcap files hold what every switch sent, so identical files also show that the switches behaved alike. Uncommitted changes are not part of the comparison.
 
 .. list-table::
    :header-rows: 1
@@ -118,8 +122,24 @@ We compared the stimulus logs of runs that must draw alike. Where two folders ar
      - two clones, paths of 12 and 80 characters
      - all 463 lines (96 host frames, 88 APB writes and the draws of every host source and sink), and the 48 pcap files of the run
      - identical, and both runs pass
+   * - ``reconfig_short``, seed 1 (four switches, 10 changes)
+     - two clones made by ``compare_checkouts.py``, paths of 25 and 99 characters, on a machine with a load average of 40 to 75
+     - all 654 lines (15 ``COMMIT`` writes, 5 of them inside a frame on the line) and the 48 pcap files
+     - identical, and both runs pass with the same ``MEASURE`` lines
+   * - ``reconfig_short``, seed 1
+     - one of those clones, run again with the simulator held to one thread
+     - all 654 lines and the 48 pcap files
+     - identical
+   * - ``reconfig_short``, seed 1
+     - one of those clones and the CI clone of an earlier commit, whose testbench differed by one line of the register test
+     - all 654 lines and the 48 pcap files
+     - identical
+   * - ``reconfig_run``, seeds 12, 13, 19 and 20 (four switches, 125 changes)
+     - one worktree, the run of ``make reconfig`` and a rerun after the delivery model and the load line had changed, at different loads of the machine
+     - all lines (6,246 to 7,065 per seed) and the 48 pcap files of each seed
+     - identical
 
-The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced, and we found no part of the testbench that draws from anything but the seed. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
+The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced. No part of the testbench draws from anything but the seed, and neither the path, the simulator cache, the load of the machine nor the number of simulator threads changed a run above. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
 
 Top-level tests
 ---------------
@@ -1409,9 +1429,9 @@ A ring link carries less than the sum of the shares, because the two copies of a
 - While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
 - While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
 
-A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line.
+A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs and the means weighted by each run's time with traffic. Interlinks are not counted in these figures.
 
-Ring frames go ahead of local frames and every link is offered less than its line rate, so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
+Ring frames go ahead of local frames and every link is offered less than its line rate (but see the overload after a PRP pair becomes a ring of two, under Results), so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 
 Changes
 ~~~~~~~
@@ -1457,7 +1477,17 @@ Touched ports and the rule
 
 A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending. A QuadBox stands over a frame's window when its rings are joined for the whole window and no change touches its node within it. Both pairs of a QuadBox that joins or parts within the window count as touched.
 
-A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node. The copy of a host frame to its own node's interlink is judged over at least 30 µs while it has not been seen, because it is a local copy queued behind every ring copy of that interlink and can wait there long after its ring copies have left. A change that takes the interlink out in that time flushes the copy (``DROP_FLUSH``) and touches the port. The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
+A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node.
+
+A copy that is still queued when its window ends can be flushed by a later change that takes its port out (``DROP_FLUSH``), as the specification allows. Under this load queues at three places can hold a copy that long, and the model extends the touched time of the port's pair for a copy that never left:
+
+- The copies of a host or interlink frame into the ring ports of its own pair are local traffic, which waits behind every ring copy and leaves each port in the order it was queued. Such a copy was queued at the latest until the next frame of the same stream (the node's host frames, or the frames of its interlink) left that port. When a change touches the source's pair before then, the paths that start at that port are not clean.
+- The copy of a host frame to its own node's interlink is local traffic too. It is judged over at least 30 µs and until the next host frame of that node left the interlink.
+- A RedBox interlink gets every frame of its ring and runs near its line rate, so ring copies queue there as well, and they leave in the order of their end records. An interlink that never sent a frame's copy counts as touched when a change touches its pair before the first departure of a ring copy that reached its node more than one longest frame (12.5 µs) after this frame did.
+
+The model does not extend the window for ring copies queued at ring ports along the path, which carry less than an interlink, and no failure of the runs below came from one.
+
+The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
 
 For every frame and every destination whose pair is untouched over the frame's window:
 
@@ -1478,78 +1508,189 @@ The test fails on any lost, duplicated or stray frame, a frame seen that was nev
 Results
 ~~~~~~~
 
-These runs used the load and the delivery model described above, on the RTL with QuadBox host frames into both rings, the QuadBox ingress mark and a parking slot per port.
+``make reconfig`` ran the ten seeds on this tree, four at a time beside the jobs of other worktrees, on a machine with a load average of 20 to 75. Seeds 11 and 14 to 18 passed. Seeds 12, 13, 19 and 20 failed on 5, 1, 2 and 1 destinations that the delivery model had held to the rule although the specification let them lose the frame:
+
+- In seeds 12 and 13 a copy of a host or interlink frame into one ring port of its source was still queued there when a later change took that port out. Port 2 of node 1 in seed 12 sent node 1's own frames up to about 60 µs after they were handed over, behind a backlog that built up after its network of two had turned from a PRP pair into a ring of two (see below), while their copies on the other port had long arrived.
+- In seed 19 two host frames of node 0 were still queued at node 0's own interlink, behind its ring copies, 32 and 55 µs after they were handed over, when a change took the interlink out.
+- In seed 20 a ring copy to the interlink of node 0 was queued there behind about 25 µs of earlier ring copies when a change took the interlink out.
+
+In each case the pcap file of the port shows it sending older copies up to the change and nothing of the frame after it, and the flushed copies are counted in ``DROP_FLUSH``. We changed the delivery model to hold such copies open (section Touched ports and the rule) and ran all ten seeds again on the final model with ``make test-only``, where every seed passed.
+
+The rerun of each seed drew the same stimulus and gave the same pcap files as its first run, as the model only reads the results after the traffic. The six seeds that had passed gave the same figures on the final model.
+
+The table gives the run of each seed on the final model. The wall times depend on the jobs beside the run: the same seeds took 1,638 to 2,768 s in the first ``make reconfig``, four at a time on the loaded machine, and seeds 17 and 18 took about 4 minutes on a quieter one.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Seed
      - Changes
-     - Frames
-     - Held to exactly once
-     - Lost
-     - Duplicated
-     - Other
-   * - ``reconfig_run`` seed 19 (QuadBox changes), run alone as ``make reconfig`` runs it
+     - Frames (held)
+     - Destinations held to the rule
+     - Lost, duplicated, stray
+     - ``DROP_FLUSH``
+     - Extra copies after a change of epoch
+     - Commits inside a frame
+     - Wall time (s)
+   * - 11
      - 125
-     - 1,250, of which 552 had a destination held to the rule
-     - 1,289 of 3,401 destinations (38 %)
-     - 0
-     - 0
-     - 0 stray, no drop, 23 ``DROP_FLUSH``, 201 extra copies after a change of epoch, 45 commits inside a frame
-   * - ``reconfig_run`` seed 11, run alone as ``make reconfig`` runs it
+     - 1,203 (480)
+     - 1,105 of 3,018 (37 %)
+     - 0, 0, 0
+     - 17
+     - 175
+     - 51
+     - 677
+   * - 12
      - 125
-     - 1,243, of which 499 had a destination held to the rule
-     - 1,113 of 3,179 destinations (35 %)
-     - 0
-     - 0
-     - 0 stray, no drop, 12 ``DROP_FLUSH``, 188 extra copies after a change of epoch, 50 commits inside a frame
-   * - ``reconfig_run`` seed 11 with ``+reconfig_stop_us=400``
-     - 52
-     - 520, of which 228 had a destination held to the rule
-     - 441 of 1,230 destinations (36 %)
-     - 0
-     - 0
-     - 0 stray, no drop, 4 ``DROP_FLUSH``, 69 extra copies after a change of epoch, 18 commits inside a frame
-   * - ``reconfig_short``, seeds 1 and 2
-     - 20
-     - 246, of which 137 had a destination held to the rule
-     - 250 of 506 destinations
-     - 0
-     - 0
-     - 0 stray, no drop, 3 ``DROP_FLUSH``, 8 commits inside a frame
+     - 1,278 (476)
+     - 1,049 of 3,260 (32 %)
+     - 0, 0, 0
+     - 31
+     - 208
+     - 46
+     - 1,427
+   * - 13
+     - 125
+     - 1,273 (563)
+     - 1,273 of 3,154 (40 %)
+     - 0, 0, 0
+     - 29
+     - 217
+     - 54
+     - 1,346
+   * - 14
+     - 125
+     - 1,135 (511)
+     - 1,304 of 3,077 (42 %)
+     - 0, 0, 0
+     - 38
+     - 138
+     - 50
+     - 672
+   * - 15
+     - 125
+     - 1,323 (576)
+     - 1,184 of 3,063 (39 %)
+     - 0, 0, 0
+     - 21
+     - 213
+     - 56
+     - 688
+   * - 16
+     - 125
+     - 1,392 (637)
+     - 1,445 of 3,407 (42 %)
+     - 0, 0, 0
+     - 25
+     - 203
+     - 63
+     - 697
+   * - 17
+     - 125
+     - 1,307 (516)
+     - 1,068 of 3,110 (34 %)
+     - 0, 0, 0
+     - 31
+     - 224
+     - 38
+     - 258
+   * - 18
+     - 125
+     - 1,353 (536)
+     - 1,162 of 3,463 (34 %)
+     - 0, 0, 0
+     - 40
+     - 217
+     - 66
+     - 212
+   * - 19 (QuadBox)
+     - 125
+     - 1,227 (542)
+     - 1,283 of 3,362 (38 %)
+     - 0, 0, 0
+     - 21
+     - 191
+     - 45
+     - 1,461
+   * - 20 (QuadBox)
+     - 125
+     - 1,382 (631)
+     - 1,479 of 3,831 (39 %)
+     - 0, 0, 0
+     - 24
+     - 213
+     - 62
+     - 1,481
 
-The offered shares are those of the load table. The measured busy share of the links, as the mean over each pair's eight directed ring links over the whole time with traffic, was:
+Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without QuadBox changes) and sent 12,873 frames, of which 5,468 had a destination held to the rule. It held 12,352 of 32,745 destinations (38 %) to the exactly-once rule and found no frame lost, duplicated or stray, no drop counter above zero and 277 copies flushed. 531 commits fell inside a frame. The busy share of the links, as the mean over each pair's eight directed ring links over the time with traffic, and the share that each node offered, were:
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Seed
      - Ring of four
      - Networks of two
      - All ring links
-   * - seed 19
-     - 0.757 (0.685 to 0.810)
-     - 0.815 (0.784 to 0.858)
+     - Offered per node, pair 0 and pair 1
+   * - 11
+     - 0.785 (0.713 to 0.839)
+     - 0.834 (0.774 to 0.872)
+     - 0.810
+     - 0.273 and 0.725
+   * - 12
+     - 0.813 (0.757 to 0.888)
+     - 0.823 (0.777 to 0.884)
+     - 0.818
+     - 0.280 and 0.664
+   * - 13
+     - 0.769 (0.728 to 0.804)
+     - 0.834 (0.777 to 0.930)
+     - 0.801
+     - 0.274 and 0.692
+   * - 14
+     - 0.758 (0.717 to 0.768)
+     - 0.815 (0.779 to 0.903)
      - 0.786
-   * - seed 11
-     - 0.795 (0.738 to 0.874)
-     - 0.838 (0.798 to 0.867)
-     - 0.817
-   * - seed 11, to 400 µs
-     - 0.802 (0.691 to 0.908)
-     - 0.821 (0.711 to 0.929)
-     - 0.811
-   * - ``reconfig_short`` seeds 1 and 2
-     - 0.847 and 0.846
-     - 0.878 and 0.911
-     - 0.862 and 0.878
+     - 0.267 and 0.639
+   * - 15
+     - 0.781 (0.735 to 0.834)
+     - 0.847 (0.791 to 0.871)
+     - 0.814
+     - 0.281 and 0.709
+   * - 16
+     - 0.780 (0.723 to 0.847)
+     - 0.837 (0.789 to 0.908)
+     - 0.809
+     - 0.273 and 0.731
+   * - 17
+     - 0.773 (0.668 to 0.873)
+     - 0.857 (0.813 to 0.894)
+     - 0.815
+     - 0.281 and 0.689
+   * - 18
+     - 0.777 (0.737 to 0.824)
+     - 0.869 (0.813 to 0.941)
+     - 0.823
+     - 0.281 and 0.710
+   * - 19
+     - 0.761 (0.698 to 0.816)
+     - 0.814 (0.783 to 0.845)
+     - 0.788
+     - 0.206 and 0.565
+   * - 20
+     - 0.770 (0.741 to 0.841)
+     - 0.849 (0.808 to 0.882)
+     - 0.809
+     - 0.215 and 0.650
 
-The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seed 19 runs below seed 11. A link near line rate can read slightly over 1.0 in a short run, because a frame whose SFD falls just before the end of the traffic counts whole.
+Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.6 %. The requirement of links at least 80 % busy on average is therefore met over the ring links taken together and on the networks of two, but not on the ring of four. The interlinks, which also carry traffic, are not measured. The offered shares are the line time that each node handed over per pair divided by the time with traffic. ``make reconfig`` prints these figures on its ``TOTAL reconfig_load`` line. The reruns on the final model were made in three groups, so we combined their ten load lines as that line does: ring of four 0.776 (0.668 to 0.888), networks of two 0.838 (0.774 to 0.941), all ring links 0.807, offered 0.261 and 0.675.
 
-The full ``make reconfig`` of the ten seeds was not run on this load and model, only seeds 11 and 19 of it, so the 1,000 changes are not shown. The shorter seed 11 row stopped starting changes 400 µs after the traffic began and reports the changes it made. Seeds 19 and 11 took 1,106 s and 1,819 s of wall time on a loaded machine.
+The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seeds 19 and 20 offer less on both pairs.
 
-Before these changes, ``make reconfig`` ran 1,000 changes over seeds 11 to 18 with none lost or duplicated, with the links 67 to 75 % busy on average against 80 to 83 % offered, and seed 19 failed its coverage floor (21 %), because a standing QuadBox left every path through it open in the delivery model.
+The test sets each node's offer from the configuration it has recorded, and a change of a network of two records the new mode only when its last commit and epoch round are done. When a PRP pair turns into a ring of two, both nodes are HSR nodes before that and still offer the PRP share of 93 %, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds. The queues absorb this without a drop, but the local copies of that ring then wait for tens of microseconds, as in seed 12, and the busy shares of the networks of two include these bursts.
+
+``reconfig_short`` seeds 1 and 2 on the final model made 20 changes with 246 frames, held 250 of 506 destinations to the rule and found none lost, duplicated or stray, with the same figures as on the model before. Their links were 0.847 and 0.846 busy on the ring of four, 0.877 and 0.911 on the networks of two, and 0.862 and 0.878 over all ring links, with 0.294 and 0.629 offered per node on the two pairs.
 
 Assumptions
 ~~~~~~~~~~~

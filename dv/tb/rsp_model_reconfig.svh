@@ -35,12 +35,15 @@ class rc_frame_rec;
   realtime        last_seen;
   int             host_count[RC_NODES][NUM_PAIRS];
   int             wire_count[RC_NODES][ NUM_GMII];
+  realtime        wire_first[RC_NODES][ NUM_GMII];  // first good copy out of each port
+  realtime        leave_by[ NUM_GMII];  // a copy queued at the source has left by then
 endclass
 
 class rsp_model_reconfig;
   localparam realtime AFTER_SEEN = 2us;  // window end after the last sighting of a frame
   localparam realtime MIN_WINDOW = 5us;
   localparam realtime UNSEEN_WINDOW = 30us;  // window of a frame seen nowhere
+  localparam realtime LONGEST_FRAME = 12.5us;  // 1,536 bytes on the line, tag and preamble included
   localparam int HOST = 0;
   localparam int LINK = 1;
   localparam int EXPECT_NONE = 0;
@@ -55,6 +58,8 @@ class rsp_model_reconfig;
   realtime joined_from[RC_NODES][$];
   realtime joined_to[RC_NODES][$];
   rc_frame_rec frames[int];
+  realtime link_arrived[RC_NODES][NUM_PAIRS][$];  // ring copies that left an interlink, by arrival
+  realtime link_left_by[RC_NODES][NUM_PAIRS][$];  // and the earliest departure from there on
   bit quadbox_host_both = 1'b1;  // a QuadBox's host frames go into both rings
   int unknown_seen;
   int seen_errored;
@@ -198,6 +203,8 @@ class rsp_model_reconfig;
       unknown_seen++;
       return;
     end
+    if (frames[id].wire_count[node][port] == 0 || at < frames[id].wire_first[node][port])
+      frames[id].wire_first[node][port] = at;
     frames[id].wire_count[node][port]++;
     if (at > frames[id].last_seen) frames[id].last_seen = at;
   endfunction
@@ -263,6 +270,7 @@ class rsp_model_reconfig;
           int at = start;
           int out_port = (step > 0) ? 1 : 0;
           if (!first.enable[out_port]) continue;
+          if (start == frame.node && !left_source(frame, 0, out_port, from, to)) continue;
           for (int hop = 1; hop < RC_NODES; hop++) begin
             rc_pair_cfg_t cfg;
             at  = (at + step + RC_NODES) % RC_NODES;
@@ -283,8 +291,14 @@ class rsp_model_reconfig;
         // Network of two: the other node, over either cable
         int peer = start ^ 1;
         rc_pair_cfg_t cfg = cfg_at(peer, 1, frame.sent_at);
+        bit cable_ok = 1'b0;
         if (touched(peer, 1, from, to) || !same_kind(first.mode, cfg.mode)) continue;
-        if (!((first.enable[0] && cfg.enable[0]) || (first.enable[1] && cfg.enable[1]))) continue;
+        for (int role = 0; role < 2; role++) begin
+          if (first.enable[role] && cfg.enable[role] &&
+              (start != frame.node || left_source(frame, 1, role, from, to)))
+            cable_ok = 1'b1;
+        end
+        if (!cable_ok) continue;
         if (cfg.addr == frame.src) continue;
         reach[peer][1] = 1'b1;
         if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(
@@ -329,11 +343,111 @@ class rsp_model_reconfig;
     return frame.last_seen + AFTER_SEEN;
   endfunction
 
+  // Copies of host and interlink frames are local traffic, which waits behind every ring copy
+  // and leaves each port in the order it was queued. A copy that never left a port of its source
+  // may still have been queued there until a later frame of the same stream left that port, and
+  // a change of the source's pair up to then may have flushed it.
+  function void bound_departures();
+    realtime next_out[RC_NODES][2][NUM_GMII];
+    int id;
+    foreach (next_out[node, link, port]) next_out[node][link][port] = 1.0e18;
+    if (!frames.last(id)) return;
+    do begin
+      rc_frame_rec frame = frames[id];
+      for (int port = 0; port < NUM_GMII; port++) begin
+        frame.leave_by[port] = next_out[frame.node][frame.from_link][port];
+        if (frame.wire_count[frame.node][port] > 0 &&
+            frame.wire_first[frame.node][port] < next_out[frame.node][frame.from_link][port])
+          next_out[frame.node][frame.from_link][port] = frame.wire_first[frame.node][port];
+      end
+    end while (frames.prev(id));
+  endfunction
+
+  // First copy on the receive lines of any ring port of a node, from the fixed cabling
+  function realtime arrival(rc_frame_rec frame, int node);
+    realtime first = 1.0e18;
+    int from_node[4] = '{(node + 3) % RC_NODES, (node + 1) % RC_NODES, node ^ 1, node ^ 1};
+    int from_port[4] = '{1, 0, 2, 3};
+    for (int i = 0; i < 4; i++) begin
+      if (frame.wire_count[from_node[i]][from_port[i]] > 0 &&
+          frame.wire_first[from_node[i]][from_port[i]] < first)
+        first = frame.wire_first[from_node[i]][from_port[i]];
+    end
+    return first;
+  endfunction
+
+  // Ring copies to an interlink are decided at their end and leave in that order. The interlink
+  // gets every frame of its ring and runs near its line rate, so a copy can wait there long after
+  // its last sighting elsewhere.
+  function void bound_link_departures();
+    for (int node = 0; node < RC_NODES; node++) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        realtime arrived[$];
+        realtime left[$];
+        int order[$];
+        realtime earliest = 1.0e18;
+        foreach (frames[id]) begin
+          rc_frame_rec frame = frames[id];
+          realtime at;
+          if (frame.node == node || frame.wire_count[node][link_port(pair)] == 0) continue;
+          at = arrival(frame, node);
+          if (at >= 1.0e18) continue;
+          arrived.push_back(at);
+          left.push_back(frame.wire_first[node][link_port(pair)]);
+        end
+        foreach (arrived[i]) order.push_back(i);
+        order.sort(i) with (arrived[i]);
+        link_arrived[node][pair].delete();
+        link_left_by[node][pair].delete();
+        foreach (order[i]) begin
+          link_arrived[node][pair].push_back(arrived[order[i]]);
+          link_left_by[node][pair].push_back(0.0);
+        end
+        for (int i = order.size() - 1; i >= 0; i--) begin
+          if (left[order[i]] < earliest) earliest = left[order[i]];
+          link_left_by[node][pair][i] = earliest;
+        end
+      end
+    end
+  endfunction
+
+  // Until when a copy that never left an interlink may have waited there
+  function realtime link_wait(rc_frame_rec frame, int node, int pair, bit own_link, realtime to);
+    realtime limit = to;
+    if (own_link) begin
+      if (frame.sent_at + UNSEEN_WINDOW > limit) limit = frame.sent_at + UNSEEN_WINDOW;
+      if (frame.leave_by[link_port(pair)] > limit) limit = frame.leave_by[link_port(pair)];
+    end else if (node != frame.node) begin
+      realtime after = arrival(frame, node) + LONGEST_FRAME;
+      int low = 0;
+      int high = link_arrived[node][pair].size();
+      if (after >= 1.0e18) return limit;
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (link_arrived[node][pair][middle] > after) high = middle;
+        else low = middle + 1;
+      end
+      if (low == link_arrived[node][pair].size()) return 1.0e18;
+      if (link_left_by[node][pair][low] > limit) limit = link_left_by[node][pair][low];
+    end
+    return limit;
+  endfunction
+
+  // Whether the copy into a ring port of the source left it, or the source's pair stayed
+  // untouched for as long as the copy may have waited there
+  function bit left_source(rc_frame_rec frame, int pair, int role, realtime from, realtime to);
+    int port = 2 * pair + role;
+    if (frame.wire_count[frame.node][port] > 0) return 1'b1;
+    return !touched(frame.node, pair, from, frame.leave_by[port] > to ? frame.leave_by[port] : to);
+  endfunction
+
   function void fail(string message, int max_report);
     if (failures.size() < max_report) failures.push_back(message);
   endfunction
 
   function void check(int max_report = 40);
+    bound_departures();
+    bound_link_departures();
     foreach (frames[id]) begin
       rc_frame_rec frame = frames[id];
       realtime from = frame.sent_at;
@@ -355,8 +469,9 @@ class rsp_model_reconfig;
             // copy of that interlink, so it can still wait there after its ring copies have left.
             bit own_link = kind == LINK && node == frame.node && pair == frame.pair
                 && !frame.from_link;
-            realtime to_dest = (own_link && count == 0 && frame.sent_at + UNSEEN_WINDOW > to) ?
-                frame.sent_at + UNSEEN_WINDOW : to;
+            realtime to_dest = (kind == LINK && count == 0) ? link_wait(
+                frame, node, pair, own_link, to
+            ) : to;
             bit pair_touched = touched(node, pair, from, to_dest);
             string where = $sformatf(
                 "frame %0d (n%0d pair %0d %s to %012x, sent at %0.1f ns): %s of n%0d pair %0d",
