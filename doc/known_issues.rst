@@ -6,13 +6,7 @@ Each entry is a feature not yet built, a missed target, a failing test or a weak
 Features not built yet
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - State
-   * - the full reconfiguration run on the current RTL
-     - Only seeds 11 and 19 of ``make reconfig`` (250 of the 1,000 changes) ran on the current load and delivery model, on the RTL with the QuadBox forwarding changes but before the proxy table in RAM and the PTP changes. Both lost, duplicated and strayed nothing.
+None. Every feature of the requirements is built.
 
 Missed targets
 --------------
@@ -24,6 +18,8 @@ Missed targets
      - Best figure and reason
    * - CI within half an hour
      - ``.ci/run`` took 49 minutes on the developers' machine (3,149 s in the last CI run), with the servo model and the mutants after the tests. ``make ci`` now runs the proofs, the servo model and the mutants as steps of the test runner, in one set of job slots with the tests, longest first by ``dv/tests/test_durations.txt``. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour needs less simulation work, not another order.
+   * - 1,000 reconfigurations at 80 % load
+     - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - The whole top (444,491 cells, 143 macros, on the RTL before this tree's depth-path fixes and proxy table) went through ``make pnr`` to detailed routing in 87 minutes on four cores. After global routing the core clock met 2,500 ps with +70 ps (GMII receive +4,065 ps, transmit +3,098 ps) and hold missed by 0.06 ps at three write-data pins of the buffer's counter RAM. Detailed routing ended with 4,329 router DRC violations, 3,930 of them on M4 in the 2 um channels between register-file macros (``MACRO_PLACE_HALO`` of 2 um), and extraction refused the layout, so no sign-off report was written and ``make pnr`` fails. On the routed layout with placement wire estimates, the fast corner misses hold by up to 14.3 ps. This is one attempt of the layout. The depth paths of the Synthesis note are fixed in the RTL of this tree (servo, timestamp seconds, PTP and proxy counters, generator period counters, the buffer reader's action into the tagger, the queue's reservation total), except two single adds from the MAC's sample register (about -100 to -210 ps in the netlist before buffering), but neither synthesis nor layout was run on the merged tree.
    * - equivalence of the netlists with the RTL
@@ -74,12 +70,14 @@ Weaknesses
      - Losing nothing is a liveness property. The bound of 40 cycles without an enqueue only fits a pool of four entries.
    * - The bound of 64 cycles within which a woken parked decision is asked again is checked by an assertion of the forwarding checker in simulation, not proved.
      - A full request queue under heavy load could in principle stretch it. The worst wait seen in the unit tests is 6 cycles.
-   * - The links of the reconfiguration run were on average 81.7 % busy over all ring links (79.5 % on the ring of four) for seed 11, and 78.6 % (75.7 %) for seed 19 with QuadBox changes. Only seeds 11 and 19 of ``make reconfig`` were run on the current load and delivery model.
-     - Each RedBox interlink gets every frame of the ring, which bounds the share that a node of the ring of four can offer (27.5 %, about 95 % of the interlink's line rate), and a standing QuadBox splits the shares of the networks it joins. The other eight seeds were not run for lack of time.
+   * - When a PRP pair of the reconfiguration run turns into a ring of two, both nodes keep offering the PRP share of 93 % until the change is recorded, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds.
+     - The test takes the offer from the configuration it has recorded, which a change updates only when it is done. The queues absorb it without a drop, but local copies then wait up to about 60 µs (seed 12).
+   * - The reconfiguration model holds open copies still queued at a source's ring ports and at interlinks, but not ring copies queued at ring ports along the path.
+     - Those ports carry less than an interlink, and no failure came from one.
    * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
    * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
-     - Not reproduced. Two checkouts with different path lengths, and a warm and a cold simulator cache, gave identical stimulus logs (Verification, section Stimulus determinism runs), and no part of the testbench was found to draw from anything but the seed. The cause of the earlier run is not known.
+     - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). No part of the testbench draws from anything but the seed, but ``ring_drain`` and the host source's ``wait_idle`` can meet a clock edge in one time step, whose order the language leaves open. The cause is not known.
    * - Every GMII port has its own ``CLOCK_ID``, but the best-master unit, the generator and the servo use that of port 0 only, so a different value on another port changes only that port's peer delay frames.
      - The identity is committed with each port's set like the node address. IEEE 1588 gives one clock one identity, so software must write the same value to every GMII port.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
