@@ -56,6 +56,11 @@ PARTS = {
     "csr_counters": (1, "unit_csr", ["rtl/csr/rsp_csr_counters.sv"]),
     "servo_sample": (1, "unit_servo", ["rtl/servo/rsp_servo_sample.sv"]),
     "timebase_pulse": (1, "time_set_slew", ["rtl/timebase/rsp_timebase_pulse.sv"]),
+    "common": (2, "host_ring_host", [
+        "rtl/common/rsp_sync_fifo.sv", "rtl/common/rsp_async_fifo.sv",
+        "rtl/common/rsp_event_counter.sv", "rtl/common/rsp_sync_toggle.sv",
+        "rtl/common/rsp_sync_level.sv", "rtl/common/rsp_ram_1r1w.sv", "rtl/common/rsp_ram_sp.sv"]),
+    "top": (1, "host_ring_host", ["rtl/top/rsp_top.sv", "rtl/top/rsp_ptp_fork.sv"]),
 }
 
 OPERATORS = [
