@@ -101,8 +101,9 @@ elab:
 	$(ELAB_RUN) --top rsp_top -f $(TOP_F) 2>&1 | tee $(BUILD)/elab/elab.log
 
 # MUTANTS
+# Rows by number or unit, enabled or not: make mutants ONLY="44 bufmgr_rd"
 mutants:
-	python3 dv/mutants/run_mutants.py
+	python3 dv/mutants/run_mutants.py $(if $(ONLY),--only $(ONLY))
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each enabled mutant to a copy of the tree and run its catching test."""
+"""Apply each enabled mutant to a copy of the tree and run its catching test or proof."""
 
 import argparse
 import concurrent.futures
@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -14,8 +15,16 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 PROVER = ROOT / "dv" / "mutants" / "equiv" / "prove_equiv.py"
+TOP_LIST = ROOT / "dv" / "tests" / "cases" / "top_tests.txt"
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv", "sw"]
+PASSED = ("killed", "proved equivalent")
+
+# Start order when no earlier run has left its times: proofs, then top-level
+# tests by switch count, then unit tests.
+GUESS_PROOF_S = 900
+GUESS_NODE_S = 120
+GUESS_UNIT_S = 60
 
 
 def read_rows():
@@ -36,13 +45,77 @@ def read_names(path):
     return names
 
 
+def build_folder(given):
+    path = Path(given or os.environ.get("BUILD") or "build")
+    return path if path.is_absolute() else (ROOT / path).resolve()
+
+
+def sim_command(build):
+    """The simulator command that make gives a tree whose build folder is `build`."""
+    proc = subprocess.run(
+        ["make", "-s", "--no-print-directory", "-C", str(ROOT), f"BUILD={build}",
+         "--eval", "mutants-sim-run: ; @echo $(SIM_RUN)", "mutants-sim-run"],
+        capture_output=True, text=True)
+    command = proc.stdout.strip()
+    if proc.returncode != 0 or not command:
+        sys.exit(f"run_mutants: make gives no simulator command: {proc.stderr.strip()}")
+    return command
+
+
+# DURATIONS
+def times_file(build):
+    return build / "mutants" / "times.tsv"
+
+
+def read_times(build):
+    times = {}
+    path = times_file(build)
+    if path.exists():
+        for line in path.read_text().splitlines():
+            key, _, value = line.partition("\t")
+            try:
+                times[key] = float(value)
+            except ValueError:
+                pass
+    return times
+
+
+def write_times(build, times):
+    path = times_file(build)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(f"{key}\t{value:.0f}\n" for key, value in sorted(times.items())))
+
+
+def node_counts():
+    counts = {}
+    if TOP_LIST.exists():
+        for line in TOP_LIST.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                nodes = [int(word.split("=", 1)[1]) for word in words[2:]
+                         if word.startswith("NUM_NODES=")]
+                counts.setdefault(words[0], nodes[0] if nodes else 1)
+    return counts
+
+
+def expected_time(row, proved, times, nodes):
+    if row["id"] in times:
+        return times[row["id"]]
+    if row["id"] in proved:
+        return GUESS_PROOF_S
+    if row["test"] in nodes:
+        return GUESS_NODE_S * nodes[row["test"]]
+    return GUESS_UNIT_S
+
+
+# MUTANT COPY
 def make_copy(row, build):
     copy = build / "mutants" / f"m{row['id']}"
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     for name in COPIED:
-        shutil.copytree(ROOT / name, copy / name)
+        shutil.copytree(ROOT / name, copy / name, ignore=shutil.ignore_patterns("__pycache__"))
     target = copy / row["file"]
     text = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -62,84 +135,124 @@ def builds(copy):
     return proc.returncode == 0
 
 
-def proved_rows():
-    proc = subprocess.run([sys.executable, str(PROVER), "--list"], capture_output=True, text=True)
-    if proc.returncode != 0:
-        sys.exit(f"run_mutants: cannot list the equivalence proofs: {proc.stderr.strip()}")
-    return set(proc.stdout.split())
+def last_line(text):
+    lines = text.strip().splitlines()
+    return lines[-1] if lines else "no output"
 
 
-def prove_row(row, build):
-    proc = subprocess.run([sys.executable, str(PROVER), row["id"], "--build", str(build)],
-                          capture_output=True, text=True)
+# ROW RUNS
+def prove_row(row, build, timeout):
+    try:
+        proc = subprocess.run(
+            [sys.executable, str(PROVER), row["id"], "--build", str(build), "--jobs", "1"],
+            capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"not proved equivalent: no answer within {timeout} s"
     if proc.returncode == 0:
-        return row, "proved equivalent"
-    return row, f"not proved equivalent: {(proc.stdout + proc.stderr).strip().splitlines()[-1:]}"
+        return "proved equivalent"
+    return f"not proved equivalent: {last_line(proc.stdout + proc.stderr)}"
 
 
-def run_row(row, build, timeout):
+def test_row(row, build, timeout):
     copy, problem = make_copy(row, build)
     if problem:
-        return row, problem
+        return problem
     if not builds(copy):
-        return row, "does not build"
-    env = dict(os.environ, BUILD="build", NPROC="1")
+        return "does not build"
+    copy_build = copy / "build"
+    env = dict(os.environ, BUILD=str(copy_build), NPROC="1", SIM_RUN=sim_command(copy_build))
     try:
         proc = subprocess.run(
             [sys.executable, "dv/run_tests.py", "--root", str(copy), "--only",
              row["test"], "--timeout", str(timeout), "--jobs", "1"],
             cwd=copy, env=env, capture_output=True, text=True, timeout=timeout + 60)
     except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock limit, no kill)"
+        return "survived (wall-clock limit, no kill)"
     output = proc.stdout + proc.stderr
-    if "wall-clock limit" in "".join(
-            path.read_text() for path in (copy / "build" / "tests").glob("*.log")):
-        return row, "survived (wall-clock limit, no kill)"
+    logs = "".join(path.read_text() for path in (copy_build / "tests").glob("*.log"))
+    if "wall-clock limit" in logs:
+        return "survived (wall-clock limit, no kill)"
     if proc.returncode == 1 and "0 passed, 1 failed" in output:
-        return row, "killed"
-    if proc.returncode == 0:
-        return row, "survived"
-    return row, f"error running the test: {output.strip().splitlines()[-1:]}"
+        return "killed"
+    if proc.returncode == 0 and "1 passed, 0 failed" in output:
+        return "survived"
+    return f"error running the test: {last_line(output)}"
+
+
+def run_row(row, build, proved, args):
+    start = time.time()
+    if row["id"] in proved:
+        outcome = prove_row(row, build, args.proof_timeout)
+    else:
+        outcome = test_row(row, build, args.timeout)
+    return row, outcome, time.time() - start
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--all", action="store_true", help="ignore the enabled list")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", nargs="+", metavar="ROW",
+                        help="row numbers or units to run, enabled or not")
+    parser.add_argument("--build", help="build folder (default BUILD, else build)")
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("NPROC") or os.cpu_count() or 2))
+    parser.add_argument("--timeout", type=int, default=600, help="limit of one test run in s")
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="limit of one equivalence proof in s")
     args = parser.parse_args()
 
-    build = ROOT / os.environ.get("BUILD", "build")
+    build = build_folder(args.build)
     rows = read_rows()
     enabled = read_names(ENABLED)
     waivers = read_names(WAIVERS)
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"run_mutants: {len(waivers)} waivers, at most {MAX_WAIVERS}")
-    selected = [row for row in rows if args.all or row["unit"] in enabled]
+
+    if args.only:
+        wanted = set(args.only)
+        selected = [row for row in rows if row["id"] in wanted or row["unit"] in wanted]
+        unknown = wanted - {row["id"] for row in selected} - {row["unit"] for row in selected}
+        if unknown:
+            sys.exit(f"run_mutants: no such row or unit: {' '.join(sorted(unknown))}")
+    else:
+        selected = [row for row in rows if args.all or row["unit"] in enabled]
     skipped = sorted({row["unit"] for row in rows} - set(enabled))
     if not selected:
-        sys.exit("run_mutants: no mutant enabled; an empty run is a failure")
+        sys.exit("run_mutants: no mutant selected; an empty run is a failure")
 
-    proved = proved_rows()
-    jobs = int(os.environ.get("NPROC", os.cpu_count() or 2))
+    proc = subprocess.run([sys.executable, str(PROVER), "--list"], capture_output=True, text=True)
+    if proc.returncode != 0:
+        sys.exit(f"run_mutants: cannot list the equivalence proofs: {proc.stderr.strip()}")
+    proved = set(proc.stdout.split())
+
+    # Longest first, so that no long row starts last and ends the run alone
+    times = read_times(build)
+    nodes = node_counts()
+    selected.sort(key=lambda row: expected_time(row, proved, times, nodes), reverse=True)
+
     bad = []
     killed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(prove_row, row, build) if row["id"] in proved
-                   else pool.submit(run_row, row, build, args.timeout) for row in selected]
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_row, row, build, proved, args) for row in selected]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome = future.result()
-            waived = row["id"] in waivers
-            print(f"m{row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} "
-                  f"{row['operator']:16} {row['test']:20} {outcome}"
-                  + (f" (waived: {waivers[row['id']]})" if waived and outcome not in ("killed", "proved equivalent") else ""),
+            row, outcome, elapsed = future.result()
+            waived = row["id"] in waivers and outcome not in PASSED
+            print(f"m{row['id']:>3} {row['unit']:14} {row['file']}:{row['line']} "
+                  f"{row['operator']:16} {row['test']:20} {elapsed:6.0f} s  {outcome}"
+                  + (f" (waived: {waivers[row['id']]})" if waived else ""),
                   flush=True)
-            if outcome in ("killed", "proved equivalent"):
+            times[row["id"]] = elapsed
+            if outcome in PASSED:
                 killed += 1
             elif not waived:
                 bad.append(row["id"])
-    if skipped and not args.all:
-        print("not run, unit tests not yet passing: " + " ".join(skipped))
-    print(f"mutants: {killed} killed or proved equivalent of {len(selected)} run")
+    write_times(build, times)
+
+    if skipped and not args.all and not args.only:
+        print("not run, units not in enabled.txt: " + " ".join(skipped))
+    print(f"mutants: {killed} killed or proved equivalent of {len(selected)} run "
+          f"in {time.time() - start:.0f} s with {args.jobs} jobs")
     print(f"{killed} passed, {len(bad)} failed")
     return 1 if bad else 0
 
