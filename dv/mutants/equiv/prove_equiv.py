@@ -21,6 +21,12 @@ PROOFS = {
         "rtl/fwd/rsp_fwd_proxy.sv",
         "dv/mutants/equiv/eq_fwd_proxy.sv",
     ]),
+    "50": ("eq_bufmgr_rd", [
+        "rtl/common/rsp_pkg.sv",
+        "rtl/common/rsp_sync_fifo.sv",
+        "rtl/bufmgr/rsp_bufmgr_rd.sv",
+        "dv/mutants/equiv/eq_bufmgr_rd.sv",
+    ]),
     "56": ("rsp_classifier_ptp", [
         "rtl/common/rsp_pkg.sv",
         "rtl/classifier/rsp_classifier_ptp.sv",
@@ -34,13 +40,25 @@ PROOFS = {
     ]),
 }
 
+# Nets that may differ between the two designs and are left out of the matching,
+# so that the partition that holds them proves only what they drive
+UNMATCHED = {
+    # The writer chase differs for the ingress value that names no port, where it
+    # only loads the limit with the zero that it already holds after a take.
+    "50": ["started", "u_rd.writer_active", "u_rd.chase"],
+}
+
+SBY = "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
+PDR = "[partition *]\nmerge *\n\n[strategy pdr]\nuse sby\nengine abc pdr\n"
 
 # The classifier parser has no state, so one merged partition is proved at once.
-# The sequential units keep the partitions cut at their matched registers.
+# The sequential units keep the partitions cut at their matched registers. The
+# reader's unmatched ingress register needs an invariant, which PDR finds.
 STRATEGY = {
-    "44": "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n",
+    "44": SBY,
+    "50": PDR,
     "56": "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 2\n",
-    "58": "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n",
+    "58": SBY,
 }
 
 
@@ -69,13 +87,22 @@ def make_gate(row, folder):
 
 def design_script(top, files):
     names = " ".join(str(f) for f in files)
-    return f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt_clean\n"
+    return f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt -fast\nopt_clean\n"
+
+
+def match_section(row_id):
+    nets = UNMATCHED.get(row_id, [])
+    if not nets:
+        return ""
+    lines = [f"{side}-nomatch {net}" for net in nets for side in ("gold", "gate")]
+    return "[match *]\n" + "\n".join(lines) + "\n\n"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("row", nargs="?", choices=sorted(PROOFS))
     parser.add_argument("--build", default=str(ROOT / "build"))
+    parser.add_argument("--jobs", type=int, default=2, help="partitions proved at once")
     parser.add_argument("--list", action="store_true", help="print the rows that have a proof")
     args = parser.parse_args()
     if args.list:
@@ -98,9 +125,9 @@ def main():
     config.write_text(
         "[gold]\n" + design_script(top, gold_files) + "\n"
         "[gate]\n" + design_script(top, gate_files) + "\n"
-        + STRATEGY[args.row])
+        + match_section(args.row) + STRATEGY[args.row])
 
-    proc = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "run"), str(config)],
+    proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "run"), str(config)],
                           capture_output=True, text=True)
     (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
     output = proc.stdout + proc.stderr
