@@ -1270,9 +1270,31 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
 
-The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of its one file, reads the original and the mutated sources with ``read_slang`` at the parameters of the top, maps the memories to flops and proves every partition that eqy cuts at the matched registers. The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy. The two sequential units use the ``sby`` strategy at depth 2 on each partition. The proxy table has an interface port, so it is proved inside a shell with flat ports (``eq_fwd_proxy.sv``). One row is proved with::
+Runs
+~~~~
+
+The tests and the proofs of the rows share one pool of ``NPROC`` jobs. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 3,600 s, and a row that runs out of time fails.
+
+``ONLY`` picks rows by number or by unit, whether enabled or not::
+
+   make mutants ONLY="44 bufmgr_rd"
+
+The runner also works alone, from any folder and with a relative or absolute ``BUILD``. It asks make for the simulator command of each copy, so every copy has its own simulator cache::
+
+   python3 dv/mutants/run_mutants.py --only 50 --jobs 1
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of its one file and reads the original and the mutated sources with ``read_slang`` at the parameters of the top. It maps the memories to flops and runs ``opt -fast`` before eqy partitions the design. The loops that write arrays at constant addresses then fold, which takes the proxy table from 255,279 cells to 6,887. A unit with an interface port is proved inside a shell with flat ports. One row is proved with::
 
    python3 dv/mutants/equiv/prove_equiv.py 56
+
+Each proof uses one of three strategies:
+
+- The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy.
+- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2.
+- The buffer reader is proved in one merged partition with ``abc pdr``, from a reset on the first edge that its shell (``eq_bufmgr_rd.sv``) applies. The nets of the writer chase differ between the two designs and are left out of the matching, so only the outputs and the other matched nets are compared.
 
 .. list-table::
    :header-rows: 1
@@ -1285,6 +1307,10 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
      - proxy
      - the ``queue_lost`` loop runs to ``LearnDepth``
      - the extra pass writes ``queue_lost[4]``, which does not exist, and its value is read nowhere
+   * - 50
+     - bufmgr_rd
+     - ``writer_active`` is 1 when the ingress names no writer
+     - the ingress value 7 then starts a chase of writer 0's defaults, which loads ``limit`` with the zero that the take already put there and never ends the frame
    * - 56
      - classifier_ptp
      - the correction field loop runs to 8
@@ -1294,9 +1320,38 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
      - the read select loop runs to ``NUM_COUNTERS``
      - the extra pass tests ``slot_hit`` one past its last counter, which does not exist, so it never selects
 
-To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different.
+To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different. Row 50 failed in its first cycle, before any reset, while ``writer_active`` and ``chase`` were still matched, because the two designs may differ there before the reader is reset.
 
-Rows 56 and 58 are proved, and their units run in ``make mutants``. Row 58 took 12 minutes 40 seconds with two jobs, because eqy cuts the counter block into 971 partitions. The proof of row 44 has been set up but has not yet run to the end, so the proxy table stays off the enabled list until it passes.
+Results
+~~~~~~~
+
+Rows 50 and 56 are proved with the current prover. Row 50 took 13 minutes 52 seconds on a loaded machine (5 minutes 10 seconds of processor time). Row 58 took 12 minutes 40 seconds with two jobs before the prover ran ``opt -fast``. The buffer reader is on the enabled list since its proof passed.
+
+The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host``. These rows survive and keep their parts off the enabled list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - State
+   * - 42
+     - tagger
+     - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
+     - That length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and append no trailer, so the VLAN LSDU size is never sent. No proof has passed. Partition by partition, eqy compares the register ``lsdu_vlan`` itself, which does differ. One merged partition with the tagger's nets unmatched gave ``abc pdr`` no result, and k-induction at depth 4 with the shown LSDU size as a compared output failed its induction step, not traced.
+   * - 44
+     - proxy
+     - see above
+     - The proof partition by partition has 3,186 partitions. In about 20 minutes with two jobs it proved 908 of them and failed none, so it was stopped, and the proof has not run to the end.
+   * - 61
+     - common
+     - the read side of the clock-crossing FIFO clears its pointers on its own reset only, and no longer on a flush
+     - ``host_ring_host`` resets neither side of a MAC's FIFO while the other runs, so no flush reaches the read side.
+   * - 63
+     - top
+     - the supervision generator's timestamp is valid (zero) at the host mux
+     - The receive time goes only into the frame's metadata word. The transparent clock reads it for PTP frames and the host sees it for frames delivered to it, and an own supervision frame is neither. No proof has been set up.
 
 Supervision tests
 -----------------
