@@ -197,7 +197,7 @@ def main():
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("NPROC") or os.cpu_count() or 2))
     parser.add_argument("--timeout", type=int, default=600, help="limit of one test run in s")
-    parser.add_argument("--proof-timeout", type=int, default=3600,
+    parser.add_argument("--proof-timeout", type=int, default=7200,
                         help="limit of one equivalence proof in s")
     args = parser.parse_args()
 
