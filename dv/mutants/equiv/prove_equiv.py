@@ -51,6 +51,10 @@ UNMATCHED = {
 SBY = "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
 PDR = "[partition *]\nmerge *\n\n[strategy pdr]\nuse sby\nengine abc pdr\n"
 
+# Rows whose partitions are merged net by net, so that the bits of one vector are
+# proved together. The proxy table has 3,186 partitions of one bit otherwise.
+BY_NET = {"44"}
+
 # The classifier parser has no state, so one merged partition is proved at once.
 # The sequential units keep the partitions cut at their matched registers. The
 # reader's unmatched ingress register needs an invariant, which PDR finds.
@@ -98,6 +102,19 @@ def match_section(row_id):
     return "[match *]\n" + "\n".join(lines) + "\n\n"
 
 
+def net_merges(run):
+    names = [line.split()[1] for line in (run / "matched.ids").read_text().splitlines()
+             if line and not line.startswith("#")]
+    return "[partition *]\n" + "".join(f"merge {name} {name}\n" for name in names) + "\n"
+
+
+def run_eqy(config, run, jobs, setup=False):
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(run), str(config)]
+    if setup:
+        command.insert(1, "-m")
+    return subprocess.run(command, capture_output=True, text=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("row", nargs="?", choices=sorted(PROOFS))
@@ -122,15 +139,24 @@ def main():
     gold_files = [ROOT / name for name in sources]
     gate_files = [gate if name == row["file"] else ROOT / name for name in sources]
     config = folder / "equiv.eqy"
-    config.write_text(
-        "[gold]\n" + design_script(top, gold_files) + "\n"
-        "[gate]\n" + design_script(top, gate_files) + "\n"
-        + match_section(args.row) + STRATEGY[args.row])
+    run = folder / "run"
+    text = ("[gold]\n" + design_script(top, gold_files) + "\n"
+            "[gate]\n" + design_script(top, gate_files) + "\n"
+            + match_section(args.row) + STRATEGY[args.row])
+    config.write_text(text)
 
-    proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(folder / "run"), str(config)],
-                          capture_output=True, text=True)
-    (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
-    output = proc.stdout + proc.stderr
+    # The matched nets are known only once eqy has read both designs
+    output = ""
+    proc = None
+    if args.row in BY_NET:
+        proc = run_eqy(config, run, args.jobs, setup=True)
+        output += proc.stdout + proc.stderr
+        if proc.returncode == 0:
+            config.write_text(text + "\n" + net_merges(run))
+    if proc is None or proc.returncode == 0:
+        proc = run_eqy(config, run, args.jobs)
+        output += proc.stdout + proc.stderr
+    (folder / "eqy.log").write_text(output)
     if proc.returncode != 0 or "Successfully proved designs equivalent" not in output:
         tail = "\n".join(output.splitlines()[-20:])
         print(f"{tail}\nrow {args.row}: not proved equivalent (eqy exit code {proc.returncode})")
