@@ -1273,7 +1273,7 @@ Mutants
 Runs
 ~~~~
 
-The tests and the proofs of the rows share one pool of ``NPROC`` jobs. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 3,600 s, and a row that runs out of time fails.
+The tests and the proofs of the rows share one pool of ``NPROC`` jobs. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 7,200 s, and a row that runs out of time fails.
 
 ``ONLY`` picks rows by number or by unit, whether enabled or not::
 
@@ -1293,7 +1293,7 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
 Each proof uses one of three strategies:
 
 - The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy.
-- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2.
+- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2. The proxy table's partitions are merged net by net, so that the bits of one vector are proved together. The prover reads the matched nets from a first eqy run that only sets up the partitions. One partition per bit gave 3,186 partitions, and 908 of them took about 20 minutes with two jobs.
 - The buffer reader is proved in one merged partition with ``abc pdr``, from a reset on the first edge that its shell (``eq_bufmgr_rd.sv``) applies. The nets of the writer chase differ between the two designs and are left out of the matching, so only the outputs and the other matched nets are compared.
 
 .. list-table::
@@ -1325,7 +1325,33 @@ To see that a proof can fail, row 56 was also run with the loop bound cut to 7, 
 Results
 ~~~~~~~
 
-Rows 50 and 56 are proved with the current prover. Row 50 took 13 minutes 52 seconds on a loaded machine (5 minutes 10 seconds of processor time). Row 58 took 12 minutes 40 seconds with two jobs before the prover ran ``opt -fast``. The buffer reader is on the enabled list since its proof passed.
+The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on a shared machine with a load average near 40 on eight cores, and another proof ran beside it. It killed or proved 48 rows, and the two waived rows survived as expected. The rows of the tagger, the proxy table, the shared wrappers and the top level were not in it, because the proxy table was enabled only after its proof passed and the others are not enabled. The proofs took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Partitions
+     - Time with one job
+     - Run
+   * - 44
+     - 676
+     - 2,371 s
+     - ``prove_equiv.py 44`` alone, beside ``make mutants``
+   * - 50
+     - 1
+     - 456 s
+     - ``make mutants``
+   * - 56
+     - 1
+     - 10 s
+     - ``make mutants``
+   * - 58
+     - 1,160
+     - 2,493 s
+     - ``make mutants``
+
+Row 58 sets the length of the run, because the other rows share the second job while it runs. The run stays above the half hour that CI aims at.
 
 The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host``. These rows survive and keep their parts off the enabled list:
 
@@ -1340,10 +1366,6 @@ The last draw added rows for the shared wrappers of ``rtl/common`` and for the t
      - tagger
      - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
      - That length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and append no trailer, so the VLAN LSDU size is never sent. No proof has passed. Partition by partition, eqy compares the register ``lsdu_vlan`` itself, which does differ. One merged partition with the tagger's nets unmatched gave ``abc pdr`` no result, and k-induction at depth 4 with the shown LSDU size as a compared output failed its induction step, not traced.
-   * - 44
-     - proxy
-     - see above
-     - The proof partition by partition has 3,186 partitions. In about 20 minutes with two jobs it proved 908 of them and failed none, so it was stopped, and the proof has not run to the end.
    * - 61
      - common
      - the read side of the clock-crossing FIFO clears its pointers on its own reset only, and no longer on a flush
