@@ -44,7 +44,8 @@ PROOFS = {
 # so that the partition that holds them proves only what they drive
 UNMATCHED = {
     # The writer chase differs for the ingress value that names no port, where it
-    # only loads the limit with the zero that it already holds after a take.
+    # only loads the limit with the zero that it already holds after a take. The
+    # shell's start flag was left out with them when the proof passed.
     "50": ["started", "u_rd.writer_active", "u_rd.chase"],
 }
 
@@ -57,7 +58,8 @@ BY_NET = {"44"}
 
 # The classifier parser has no state, so one merged partition is proved at once.
 # The sequential units keep the partitions cut at their matched registers. The
-# reader's unmatched ingress register needs an invariant, which PDR finds.
+# reader is proved from reset in one merged partition, where PDR finds the
+# invariant over its registers that induction at a fixed depth lacks.
 STRATEGY = {
     "44": SBY,
     "50": PDR,
