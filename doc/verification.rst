@@ -1293,7 +1293,7 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
 Each proof uses one of three strategies:
 
 - The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy.
-- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2. The proxy table's partitions are merged net by net, so that the bits of one vector are proved together. The prover reads the matched nets from a first eqy run that only sets up the partitions. One partition per bit gave 3,186 partitions, and 908 of them took about 20 minutes with two jobs.
+- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2. Their partitions are merged net by net, so that the bits of one vector are proved together. The prover reads the matched nets from a first eqy run that only sets up the partitions. One partition per bit gave the proxy table 3,186 partitions, of which 908 took about 20 minutes with two jobs, and the counter block 1,160.
 - The buffer reader is proved in one merged partition with ``abc pdr``, from a reset on the first edge that its shell (``eq_bufmgr_rd.sv``) applies. The nets of the writer chase differ between the two designs and are left out of the matching, so only the outputs and the other matched nets are compared.
 
 .. list-table::
@@ -1349,9 +1349,13 @@ The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on 
    * - 58
      - 1,160
      - 2,493 s
-     - ``make mutants``
+     - ``make mutants``, one partition per bit
+   * - 58
+     - 288
+     - 772 s
+     - ``prove_equiv.py 58`` alone, merged net by net
 
-Row 58 sets the length of the run, because the other rows share the second job while it runs. The run stays above the half hour that CI aims at.
+Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 772 s, but no full run has been made since. The run stays above the half hour that CI aims at.
 
 The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host``. These rows survive and keep their parts off the enabled list:
 

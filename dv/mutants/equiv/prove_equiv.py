@@ -53,8 +53,9 @@ SBY = "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
 PDR = "[partition *]\nmerge *\n\n[strategy pdr]\nuse sby\nengine abc pdr\n"
 
 # Rows whose partitions are merged net by net, so that the bits of one vector are
-# proved together. The proxy table has 3,186 partitions of one bit otherwise.
-BY_NET = {"44"}
+# proved together. The proxy table has 3,186 partitions of one bit otherwise, and
+# the counter block 1,160.
+BY_NET = {"44", "58"}
 
 # The classifier parser has no state, so one merged partition is proved at once.
 # The sequential units keep the partitions cut at their matched registers. The
