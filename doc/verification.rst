@@ -1338,6 +1338,10 @@ The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on 
      - 676
      - 2,371 s
      - ``prove_equiv.py 44`` alone, beside ``make mutants``
+   * - 44
+     - 676
+     - 1,305 s
+     - ``make mutants ONLY=proxy NPROC=2``, with row 43 killed in 24 s
    * - 50
      - 1
      - 456 s
