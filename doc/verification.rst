@@ -1346,6 +1346,10 @@ The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on 
      - 1
      - 456 s
      - ``make mutants``
+   * - 50
+     - 1
+     - 259 s
+     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, with row 49 killed in 33 s
    * - 56
      - 1
      - 10 s
@@ -1358,8 +1362,12 @@ The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on 
      - 288
      - 772 s
      - ``prove_equiv.py 58`` alone, merged net by net
+   * - 58
+     - 288
+     - 451 s
+     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, merged net by net
 
-Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 772 s, but no full run has been made since. The run stays above the half hour that CI aims at.
+Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 451 to 772 s, but no full run has been made since. Row 44 is now the longest row. The run stays above the half hour that CI aims at.
 
 The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host``. These rows survive and keep their parts off the enabled list:
 
