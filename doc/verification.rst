@@ -1322,9 +1322,31 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
 
-The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of its one file, reads the original and the mutated sources with ``read_slang`` at the parameters of the top, maps the memories to flops and proves every partition that eqy cuts at the matched registers. The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy. The two sequential units use the ``sby`` strategy at depth 2 on each partition. The proxy table has an interface port, so it is proved inside a shell with flat ports (``eq_fwd_proxy.sv``). One row is proved with::
+Runs
+~~~~
+
+The tests and the proofs of the rows share one pool of ``NPROC`` jobs. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 7,200 s, and a row that runs out of time fails.
+
+``ONLY`` picks rows by number or by unit, whether enabled or not::
+
+   make mutants ONLY="44 bufmgr_rd"
+
+The runner also works alone, from any folder and with a relative or absolute ``BUILD``. It asks make for the simulator command of each copy, so every copy has its own simulator cache::
+
+   python3 dv/mutants/run_mutants.py --only 50 --jobs 1
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of its one file and reads the original and the mutated sources with ``read_slang`` at the parameters of the top. It maps the memories to flops and runs ``opt -fast`` before eqy partitions the design. The loops that write arrays at constant addresses then fold, which takes the proxy table from 255,279 cells to 6,887. A unit with an interface port is proved inside a shell with flat ports. One row is proved with::
 
    python3 dv/mutants/equiv/prove_equiv.py 56
+
+Each proof uses one of three strategies:
+
+- The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy.
+- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2. Their partitions are merged net by net, so that the bits of one vector are proved together. The prover reads the matched nets from a first eqy run that only sets up the partitions. One partition per bit gave the proxy table 3,186 partitions, of which 908 took about 20 minutes with two jobs, and the counter block 1,160.
+- The buffer reader is proved in one merged partition with ``abc pdr``, from a reset on the first edge that its shell (``eq_bufmgr_rd.sv``) applies. The nets of the writer chase differ between the two designs and are left out of the matching, so only the outputs and the other matched nets are compared.
 
 .. list-table::
    :header-rows: 1
@@ -1337,6 +1359,10 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
      - proxy
      - the ``queue_lost`` loop runs to ``LearnDepth``
      - the extra pass writes ``queue_lost[4]``, which does not exist, and its value is read nowhere
+   * - 50
+     - bufmgr_rd
+     - ``writer_active`` is 1 when the ingress names no writer
+     - the ingress value 7 then starts a chase of writer 0's defaults, which loads ``limit`` with the zero that the take already put there and never ends the frame
    * - 56
      - classifier_ptp
      - the correction field loop runs to 8
@@ -1346,9 +1372,76 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
      - the read select loop runs to ``NUM_COUNTERS``
      - the extra pass tests ``slot_hit`` one past its last counter, which does not exist, so it never selects
 
-To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different.
+To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different. Row 50 failed in its first cycle, before any reset, while ``writer_active`` and ``chase`` were still matched, because the two designs may differ there before the reader is reset.
 
-Rows 56 and 58 are proved, and their units run in ``make mutants``. Row 58 took 12 minutes 40 seconds with two jobs, because eqy cuts the counter block into 971 partitions. The proof of row 44 has been set up but has not yet run to the end, so the proxy table stays off the enabled list until it passes.
+Results
+~~~~~~~
+
+The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on a shared machine with a load average near 40 on eight cores, and another proof ran beside it. It killed or proved 48 rows, and the two waived rows survived as expected. The rows of the tagger, the proxy table, the shared wrappers and the top level were not in it, because the proxy table was enabled only after its proof passed and the others are not enabled. The proofs took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Partitions
+     - Time with one job
+     - Run
+   * - 44
+     - 676
+     - 2,371 s
+     - ``prove_equiv.py 44`` alone, beside ``make mutants``
+   * - 44
+     - 676
+     - 1,305 s
+     - ``make mutants ONLY=proxy NPROC=2``, with row 43 killed in 24 s
+   * - 50
+     - 1
+     - 456 s
+     - ``make mutants``
+   * - 50
+     - 1
+     - 259 s
+     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, with row 49 killed in 33 s
+   * - 56
+     - 1
+     - 10 s
+     - ``make mutants``
+   * - 58
+     - 1,160
+     - 2,493 s
+     - ``make mutants``, one partition per bit
+   * - 58
+     - 288
+     - 772 s
+     - ``prove_equiv.py 58`` alone, merged net by net
+   * - 58
+     - 288
+     - 451 s
+     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, merged net by net
+
+Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 451 to 772 s, but no full run has been made since. Row 44 is now the longest row. The run stays above the half hour that CI aims at.
+
+The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host``. These rows survive and keep their parts off the enabled list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - State
+   * - 42
+     - tagger
+     - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
+     - That length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and append no trailer, so the VLAN LSDU size is never sent. No proof has passed. Partition by partition, eqy compares the register ``lsdu_vlan`` itself, which does differ. One merged partition with the tagger's nets unmatched gave ``abc pdr`` no result, and k-induction at depth 4 with the shown LSDU size as a compared output failed its induction step, not traced.
+   * - 61
+     - common
+     - the read side of the clock-crossing FIFO clears its pointers on its own reset only, and no longer on a flush
+     - ``host_ring_host`` resets neither side of a MAC's FIFO while the other runs, so no flush reaches the read side.
+   * - 63
+     - top
+     - the supervision generator's timestamp is valid (zero) at the host mux
+     - The receive time goes only into the frame's metadata word. The transparent clock reads it for PTP frames and the host sees it for frames delivered to it, and an own supervision frame is neither. No proof has been set up.
 
 Supervision tests
 -----------------

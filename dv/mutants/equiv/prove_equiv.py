@@ -21,6 +21,12 @@ PROOFS = {
         "rtl/fwd/rsp_fwd_proxy.sv",
         "dv/mutants/equiv/eq_fwd_proxy.sv",
     ]),
+    "50": ("eq_bufmgr_rd", [
+        "rtl/common/rsp_pkg.sv",
+        "rtl/common/rsp_sync_fifo.sv",
+        "rtl/bufmgr/rsp_bufmgr_rd.sv",
+        "dv/mutants/equiv/eq_bufmgr_rd.sv",
+    ]),
     "56": ("rsp_classifier_ptp", [
         "rtl/common/rsp_pkg.sv",
         "rtl/classifier/rsp_classifier_ptp.sv",
@@ -34,13 +40,32 @@ PROOFS = {
     ]),
 }
 
+# Nets that may differ between the two designs and are left out of the matching,
+# so that the partition that holds them proves only what they drive
+UNMATCHED = {
+    # The writer chase differs for the ingress value that names no port, where it
+    # only loads the limit with the zero that it already holds after a take. The
+    # shell's start flag was left out with them when the proof passed.
+    "50": ["started", "u_rd.writer_active", "u_rd.chase"],
+}
+
+SBY = "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
+PDR = "[partition *]\nmerge *\n\n[strategy pdr]\nuse sby\nengine abc pdr\n"
+
+# Rows whose partitions are merged net by net, so that the bits of one vector are
+# proved together. The proxy table has 3,186 partitions of one bit otherwise, and
+# the counter block 1,160.
+BY_NET = {"44", "58"}
 
 # The classifier parser has no state, so one merged partition is proved at once.
-# The sequential units keep the partitions cut at their matched registers.
+# The sequential units keep the partitions cut at their matched registers. The
+# reader is proved from reset in one merged partition, where PDR finds the
+# invariant over its registers that induction at a fixed depth lacks.
 STRATEGY = {
-    "44": "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n",
+    "44": SBY,
+    "50": PDR,
     "56": "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 2\n",
-    "58": "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n",
+    "58": SBY,
 }
 
 
@@ -69,13 +94,35 @@ def make_gate(row, folder):
 
 def design_script(top, files):
     names = " ".join(str(f) for f in files)
-    return f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt_clean\n"
+    return f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt -fast\nopt_clean\n"
+
+
+def match_section(row_id):
+    nets = UNMATCHED.get(row_id, [])
+    if not nets:
+        return ""
+    lines = [f"{side}-nomatch {net}" for net in nets for side in ("gold", "gate")]
+    return "[match *]\n" + "\n".join(lines) + "\n\n"
+
+
+def net_merges(run):
+    names = [line.split()[1] for line in (run / "matched.ids").read_text().splitlines()
+             if line and not line.startswith("#")]
+    return "[partition *]\n" + "".join(f"merge {name} {name}\n" for name in names) + "\n"
+
+
+def run_eqy(config, run, jobs, setup=False):
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(run), str(config)]
+    if setup:
+        command.insert(1, "-m")
+    return subprocess.run(command, capture_output=True, text=True)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("row", nargs="?", choices=sorted(PROOFS))
     parser.add_argument("--build", default=str(ROOT / "build"))
+    parser.add_argument("--jobs", type=int, default=2, help="partitions proved at once")
     parser.add_argument("--list", action="store_true", help="print the rows that have a proof")
     args = parser.parse_args()
     if args.list:
@@ -95,15 +142,24 @@ def main():
     gold_files = [ROOT / name for name in sources]
     gate_files = [gate if name == row["file"] else ROOT / name for name in sources]
     config = folder / "equiv.eqy"
-    config.write_text(
-        "[gold]\n" + design_script(top, gold_files) + "\n"
-        "[gate]\n" + design_script(top, gate_files) + "\n"
-        + STRATEGY[args.row])
+    run = folder / "run"
+    text = ("[gold]\n" + design_script(top, gold_files) + "\n"
+            "[gate]\n" + design_script(top, gate_files) + "\n"
+            + match_section(args.row) + STRATEGY[args.row])
+    config.write_text(text)
 
-    proc = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "run"), str(config)],
-                          capture_output=True, text=True)
-    (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
-    output = proc.stdout + proc.stderr
+    # The matched nets are known only once eqy has read both designs
+    output = ""
+    proc = None
+    if args.row in BY_NET:
+        proc = run_eqy(config, run, args.jobs, setup=True)
+        output += proc.stdout + proc.stderr
+        if proc.returncode == 0:
+            config.write_text(text + "\n" + net_merges(run))
+    if proc is None or proc.returncode == 0:
+        proc = run_eqy(config, run, args.jobs)
+        output += proc.stdout + proc.stderr
+    (folder / "eqy.log").write_text(output)
     if proc.returncode != 0 or "Successfully proved designs equivalent" not in output:
         tail = "\n".join(output.splitlines()[-20:])
         print(f"{tail}\nrow {args.row}: not proved equivalent (eqy exit code {proc.returncode})")
