@@ -297,7 +297,7 @@ def main():
     parser.add_argument("--step", nargs=3, action="append", default=[],
                         metavar=("SLOTS", "NAME", "COMMAND"),
                         help="a command run beside the tests, which keeps SLOTS jobs busy")
-    parser.add_argument("--step-timeout", type=int, default=3600)
+    parser.add_argument("--step-timeout", type=int, default=5400)
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
