@@ -32,7 +32,11 @@ set_keep_hierarchy -all -across
 set_reset_inputs {rst_n gmii_rx_rst_n gmii_tx_rst_n}
 
 # Registers keep the polarity of the RTL, so that equivalence checking can pair them.
-set_design_rules -same_polarity
+# Registers without a reset keep an unknown power-up value. Otherwise one that only
+# ever loads a single value becomes a constant and differs from the RTL until its first
+# load, which the equivalence check sees at macro pins (the queue's pool write data).
+# The 4 clocks match the reset cycles of the check.
+set_design_rules -same_polarity -keep_power_up 4
 set_thread_count [expr {[info exists ::env(NPROC)] ? $::env(NPROC) : 2}]
 
 read_sdc syn/rsp_top.sdc
