@@ -19,6 +19,7 @@ if [[ ! -f "$netlist" ]]; then
   echo "pnr: no netlist at $netlist, run make synth first" >&2
   exit 1
 fi
+netlist="$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")"
 mkdir -p "$work"
 
 make -C "$FLOW_HOME" \
