@@ -20,11 +20,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 50
+# The halos take about 120,000 um2 beside the macros, so the core is grown to keep
+# the standard cells under the placement density.
+export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# Every RAM macro has its signal pins on one vertical edge, on M4 at every third
+# track. A 2 um halo left too few M5 tracks for the register files' 211 pins, so
+# the halo is widened at the sides. The edges above and below carry no pins.
+export MACRO_PLACE_HALO = 6 3
+
+# TIMING REPAIR
+# Hold is repaired with margin, because repair works on wires estimated from global
+# routing and the final timing uses extracted ones.
+export HOLD_SLACK_MARGIN = 20
 
 # The reset ports drive their registers without buffers until placement.
 export PRE_FLOORPLAN_TCL = $(syn_dir)layout_reset_untimed.tcl
