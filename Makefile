@@ -178,9 +178,9 @@ equiv:
 
 # NETLIST SIMULATION (outside CI)
 # Synthesis's netlist with the PDK's cell models and the macro models of syn/models.
-NETLIST_TEST ?= tc_sync_bad_fcs
+NETLIST_TEST ?= ring_sync
 NETLIST_SEED ?= 1
-NETLIST_NODES ?= 1
+NETLIST_NODES ?= 4
 CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACRO_MODELS = $(sort $(wildcard syn/models/*.sv))
