@@ -257,126 +257,129 @@ that run each step are listed in the tools folder.
    * - corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
    * - core
-     - 50 % utilization, square, 684 um on a side
+     - 45 % utilization, square, 717 um on a side (513,642 um\ :sup:`2`)
    * - macros
-     - 143, placed by the flow's macro placer with a halo of 2 um
+     - 151, placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
    * - placement density
      - 0.60
+   * - hold repair margin
+     - 20 ps
 
 The RAM macros have one Liberty file each, which serves both corners, and an
-abstract without layout, so their cells stay empty in the GDS. The reset ports
-drive their registers without buffers until placement, so they are left untimed
-in the floorplan step alone and are timed again from placement on. At the end of
-the flow ``syn/layout_signoff.tcl`` writes ``6_signoff.rpt`` beside the flow's
-reports: the worst setup and hold slack of each clock at each corner, the cell and
-macro counts and areas, the utilization and the count of unrouted nets.
+abstract without layout, so their cells stay empty in the GDS. Each macro has its
+signal pins on one vertical edge, on M4 at every third track, and the edges above
+and below carry none. The halo at the sides therefore sets the channel that the
+router has for the pins. The macro placer lets halos of neighbours overlap, so
+the channel is at least 6 um, and 12 um where two pin edges face each other.
+
+The reset ports drive their registers without buffers until placement, so they
+are left untimed in the floorplan step alone and are timed again from placement
+on. At the end of the flow ``syn/layout_signoff.tcl`` writes ``6_signoff.rpt``
+beside the flow's reports: the worst setup and hold slack of each clock at each
+corner, the cell and macro counts and areas, the utilization and the count of
+unrouted nets.
 
 Results
 ~~~~~~~
 
-One run of ``make pnr`` on the whole top was made on the tree of the layout commit,
-with the netlist of ``make synth`` and the crossing limits. It took 87 minutes on
-four cores of a shared machine. Detailed routing ended with router DRC violations,
-and the final step stopped because extraction refuses a layout with shorts, so the
-sign-off report was not written and ``make pnr`` fails. The timing figures below
-are those of the flow's reports and repair steps up to global routing, on estimated
-wires. The flow times both corners in each of these steps and reports the worse of
-the two. An earlier run on the same RTL was ended by the machine running out of
-memory during global placement.
+The figures below come from the second run of ``make pnr`` on the whole top, made
+on commit 5dfb8d2 (the RTL of b1aa411, with the proxy node table in RAM and the
+depth-path fixes) with the netlist of ``make synth`` of the same tree. Synthesis
+took 6 minutes and gave 442,750 cells (132,859 registers) and 151 macros. Its
+layout estimate missed the core clock by 69 ps on the reset port
+``gmii_rx_rst_n[3]`` into its receive FIFO synchronizers, which the estimate binds
+by the 2,000 ps crossing limit, and by 2 ps on the worst core path (the peer delay
+unit's correction register).
+
+The layout ran for 90 minutes on four cores of a shared machine and stopped in
+detailed routing. The router left 8,087 DRC violations after four rounds and some
+nets unrouted, so the flow ended before extraction, and neither the timing on
+routed wires nor the sign-off report exists. ``make pnr`` fails, and its check
+reports the missing ``6_signoff.rpt``. The timing figures are those of the flow's
+reports after global routing and repair, on wires estimated from global routes.
+The flow reports setup at WC and hold at BC, where each is worst.
 
 .. list-table::
    :header-rows: 1
 
    * - Item (``make pnr``)
      - Result
-   * - standard cells from synthesis, macros
-     - 444,491 cells, 143 macros
-   * - core clock setup after placement, ideal clocks, before repair
-     - -385 ps (``rst_n`` into the bank enables of the shared buffer), -119 ps between registers (a reader's length into a bank enable)
+   * - core clock tree
+     - 111,508 sinks, latency 402 ps to 666 ps, skew 265 ps
    * - hold after the clock tree, before repair
-     - -574 ps worst, 104,913 endpoints failing
-   * - after the clock tree and its repair
-     - setup -12 ps (2 endpoints), hold -15 ps worst, 44,712 endpoints failing
-   * - core clock setup after global routing and repair
-     - +70 ps, shortest period met 2,430 ps (412 MHz)
-   * - GMII receive and transmit clocks setup after global routing
-     - +4,065 ps and +3,098 ps worst
-   * - hold after global routing and repair
-     - -0.06 ps worst, 3 endpoints failing (write data registers of the counter RAM's macro rows into the macro)
+     - -600 ps worst, 117,874 endpoints failing
+   * - hold repair after the clock tree
+     - 114,358 hold buffers, stopped at the repair's limit of buffers, -16.0 ps worst
+   * - hold repair after global routing
+     - 137,249 more hold buffers, stopped at the limit again
    * - cells after global routing
-     - 718,960, with the taps and the hold buffers of both repairs
+     - 823,320 standard cells with taps and both repairs' 251,607 hold buffers, 151 macros
    * - area after global routing
-     - 84,157 um\ :sup:`2` of standard cells and 168,576 um\ :sup:`2` of macros, 54.7 % of the core of 462,356 um\ :sup:`2`
-   * - global route wire length
-     - 5.24 m
+     - 89,834 um\ :sup:`2` of standard cells and 170,823 um\ :sup:`2` of macros, 50.7 % of the core
    * - detailed routing
-     - 674,796 nets, 4.18 m of wire, 5.54 million vias
+     - 4.41 m of wire, 5.57 million vias, 28 minutes
    * - router DRC violations after four rounds
-     - 4,329, of them 3,930 on M4, mostly spacing, end-of-line and shorts where pins beside the register file macros are hemmed in
-   * - extraction, timing on routed wires, unrouted nets, sign-off report
-     - not reached, extraction refused 783 faults of the layout
-
-Because extraction refused the layout, we ran the sign-off script of ``make pnr``
-(``syn/layout_signoff.tcl``) by hand on the routed database of the same run, with
-wire loads estimated from placement instead of extracted ones. These figures are
-estimates, not sign-off.
+     - 8,087, of them 7,586 on M4, 342 on M5 and 140 on vias
+   * - extraction, timing on routed wires, unrouted net count, sign-off report
+     - not reached
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Clock
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - WC
-     - ``clk`` (2,500 ps)
-     - +368
-     - +7.5
-   * - WC
-     - GMII receive (8,000 ps), worst port
-     - +1,305 (port 5)
-     - +42.9 (port 0)
-   * - WC
-     - GMII transmit (8,000 ps), worst port
-     - +1,544 (port 2)
-     - +55.0 (port 0)
-   * - BC
-     - ``clk`` (2,500 ps)
-     - +1,161
-     - -14.3
-   * - BC
-     - GMII receive (8,000 ps), worst port
-     - +1,649 (port 5)
-     - -7.5 (port 2)
-   * - BC
-     - GMII transmit (8,000 ps), worst port
-     - +1,791 (port 2)
-     - -0.8 (port 0)
+   * - Clock (after global routing)
+     - Setup slack at WC (ps)
+     - Hold slack at BC (ps)
+   * - ``clk`` (2,500 ps)
+     - +19.1 (shortest period 2,481 ps, 403 MHz)
+     - -13.9
+   * - GMII receive (8,000 ps), worst port
+     - +4,049 (port 0)
+     - -11.1 (port 0)
+   * - GMII transmit (8,000 ps), worst port
+     - +3,062 (port 3)
+     - -11.1 (port 3)
+   * - crossings, against the 2,000 ps limit
+     - +360
+     - not checked (false path)
 
-The setup figures of the GMII clocks include the crossings into them, measured
-against the 2,000 ps limit. On the same database the script counts 658,045
-standard cells (82,381 um\ :sup:`2`, taps and fill left out), 143 macros
-(168,576 um\ :sup:`2`), 54.3 % utilization of the 462,356 um\ :sup:`2` core,
-and no net without wires.
+Every one of the thirteen clocks misses hold at BC by 10.8 ps to 13.9 ps after
+repair, 24,671 endpoints in all. The worst paths are a register's own hold loop,
+from its output through one AOI or OAI gate back to its input, which has about
+49 ps of delay at BC. The SDC's 50 ps of clock uncertainty also applies to hold
+checks, and with the flop's 13 ps hold time that asks for about 63 ps. So nearly
+every register with an enable or a short input path needs hold buffers. The GMII
+domains, whose trees have about 5 ps of skew or less, miss by the same amount, so the
+skew of the core tree is not the cause. Both repairs stopped at their limit of
+buffers (a fifth of the cells) before these ends were padded. We timed the database
+after global routing again, with wires estimated from placement: with the SDC as
+written 25,314 endpoints fail hold at BC, and with a hold uncertainty of 30 ps,
+20 ps or 10 ps none does. The SDC was not changed.
 
-The hold repair carries most of the work. The worst end after the clock tree is the
-input register of ``s_axis_tdata`` in the host unit. Every core input has a minimum
-delay of 100 ps against the clock at the port, while the core clock tree (109,980
-sinks) adds 416 ps to 669 ps of latency at the registers, and ``rst_n`` reaches
-every register of the core through its reset logic. Between registers the tree's
-skew of 254 ps and the 50 ps of uncertainty, which holds for hold checks too, ask
-for padding on short paths. The repair after the clock tree stopped at its limit
-of hold buffers, and the repair after global routing brought hold to -0.06 ps.
+The router faults are not in the channels. 8,075 of them lie within 3 um of the
+pin edge of a ``fakeregfile_128x64`` macro, most at the edge itself. The abstract
+of that macro has its 211 signal pins as 24 nm squares on M4, placed between M4
+power rails that run across the macro from 48 nm inside its edge at a pitch of
+384 nm. Of the violations, 5,211 are spacing faults or shorts between a wire at a
+pin and such a rail, 2,253 are against the macro's obstruction and 622 are between
+signals. The register files of the queue's next-pointer RAM (691), of the counter
+RAMs of the shared buffer (625), the host's store (272), the proxy tables (493)
+and the register block's counters (172) carry most of them. The first run had the
+same kind of faults with 2 um channels (4,329, of them 3,930 on M4), so widening
+the channels did not remove them.
 
-The router faults gather in the narrow channels between the register file macros
-of the queue's next-pointer RAM, the counter RAMs of the register block and the
-shared buffer, which the macro placer set 2 um apart by their halo.
+The first run of ``make pnr``, on the RTL before the depth-path fixes and with a
+2 um halo at 50 % utilization, reached detailed routing in 87 minutes. After
+global routing it met setup with +70 ps and missed hold by 0.06 ps, and on the
+routed database with placement wire estimates BC hold missed by 14.3 ps.
 
 Netlist checks
 ~~~~~~~~~~~~~~
 
 The simulations run synthesis's netlist with the PDK's cell models, without
-their timing, and the macro models of ``syn/models``.
+their timing, and the macro models of ``syn/models``. The cover-point collectors
+of the testbench are left out, because they bind to signals inside ``rsp_top``
+that the flat netlist does not have. All three checks below were run on the
+netlist of ``make synth`` of commit 5dfb8d2.
 
 .. list-table::
    :header-rows: 1
@@ -384,35 +387,40 @@ their timing, and the macro models of ``syn/models``.
    * - Check
      - Make target
      - Result
-   * - ``tc_sync_bad_fcs``, one switch whose ring ports carry twelve Syncs through the transparent clock, three of them with a bad FCS
-     - ``make netlist-test``
-     - passed in 3 min 17 s
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
-     - ``make netlist-test NETLIST_TEST=ring_sync NETLIST_NODES=4``
-     - passed in 9 min 39 s
+     - ``make netlist-test``
+     - passed in 32 min, 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
    * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
-     - fails: ``m_axis_tlast`` is unknown in all 6,000 checks, every other control output is known
+     - passed, 70,500 checks, every control output known after reset
    * - synthesis's netlist against the RTL, after the resets
-     - ``make equiv EQUIV_NETLIST=... EQUIV_NAME=synth``
-     - not equivalent after 50 min: the first difference is at the write data pin ``wd_in[0]`` of a macro of the queue's pool RAM in the first cycle after the resets
-   * - the routed netlist of the layout run against the RTL, after the resets
-     - ``make equiv``
-     - not equivalent after 24 min, with the same first difference
+     - ``make equiv EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
+     - no answer, a fail: the run ended at its budget of 90 minutes on one thread (exit 2) before comparing a point
 
-The same reset testbench on the RTL of that tree also left ``m_axis_tlast``
-unknown. It was driven from the storage of the host unit's transmit FIFO, which has
-no reset. The RTL now holds it low while ``m_axis_tvalid`` is low, and the reset
-testbench on the RTL of the current tree passes (70,500 checks, run in the simulator
-with ``rtl/rsp_top.f`` in place of the netlist). The netlist has not been made and
-checked again since. A first
-equivalence job that named no reset ended without an answer after 47 minutes,
-because synthesis had turned registers that no reset sets into constants.
-The second job found its difference at a macro pin in the first cycle after the
-resets. Synthesis took 2,103 register bits that no reset sets to power up as
-constants, which may explain it, but the difference was not traced, so the check
-does not pass.
+Equivalence
+~~~~~~~~~~~
 
-Not run: the sign-off report, a layout unit by unit, and synthesis and layout of the
-current tree, which holds the depth-path fixes, the proxy node table in RAM and the
-other RTL changes made while the layout ran.
+The equivalence check compares the netlist with a reference written from the RTL,
+with the macros compared at their pins. Both designs start from any state, all
+resets are held for four cycles, and from then on every output and macro pin must
+agree. Registers that no reset sets power up free in both.
+
+The first runs found the netlists different from the RTL at ``wd_in[0]`` of a
+macro of the queue's pool RAM, in the first cycle after the resets. The pin is
+driven by ``in_entry``, a data register without a reset. Synthesis had made 2,103
+unreset register bits into constants, taking each to power up with the one value
+it loads. The RTL register holds an unknown power-up value until its first load,
+so the check sees a difference at a macro pin that the register drives, before
+any write. A small design with an unreset register that loads one constant into a
+macro pin gives the same difference (the checker names the register as one
+without partner) and passes once synthesis keeps unreset registers. Synthesis now
+keeps every register whose power-up value can outlast the four reset cycles of
+the check. That leaves 50 bits made constant, and ``in_entry`` stays as 60
+registers. The check itself is not relaxed.
+
+The check has not given an answer on the netlist of this tree. A run on one thread
+of the shared machine ended at its budget of 90 minutes while it was still reading
+the designs and the stages of synthesis, so the check fails.
+
+Not run: the sign-off report, timing on extracted wires, the equivalence check of
+a routed netlist (no layout routed), and a layout unit by unit.
