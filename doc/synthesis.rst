@@ -395,7 +395,7 @@ netlist of ``make synth`` of commit 5dfb8d2.
      - passed, 70,500 checks, every control output known after reset
    * - synthesis's netlist against the RTL, after the resets
      - ``make equiv EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
-     - no answer, a fail: the run ended at its budget of 90 minutes on one thread (exit 2) before comparing a point
+     - no answer in two runs (exit 2), a fail
 
 Equivalence
 ~~~~~~~~~~~
@@ -418,9 +418,14 @@ keeps every register whose power-up value can outlast the four reset cycles of
 the check. That leaves 50 bits made constant, and ``in_entry`` stays as 60
 registers. The check itself is not relaxed.
 
-The check has not given an answer on the netlist of this tree. A run on one thread
-of the shared machine ended at its budget of 90 minutes while it was still reading
-the designs and the stages of synthesis, so the check fails.
+The check has not given an answer on the netlist of this tree, so it fails. A run
+on one thread of the shared machine ended at its budget of 90 minutes while it was
+still reading the designs and the stages of synthesis. A second run on four
+threads (6,649 s of processor time, 6.1 GB) ended after 65 minutes, when the
+search for a relation between the registers of the two designs had used up its
+share of the budget without finding one. Neither run compared a point. The
+checker reports that time or memory ran short while it read the stages of
+synthesis, so these hints did not guide either run.
 
 Not run: the sign-off report, timing on extracted wires, the equivalence check of
 a routed netlist (no layout routed), and a layout unit by unit.
