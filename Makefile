@@ -192,18 +192,20 @@ equiv:
 
 # NETLIST SIMULATION (outside CI)
 # Synthesis's netlist with the PDK's cell models and the macro models of syn/models.
-NETLIST_TEST ?= tc_sync_bad_fcs
+NETLIST_TEST ?= ring_sync
 NETLIST_SEED ?= 1
-NETLIST_NODES ?= 1
+NETLIST_NODES ?= 4
 CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACRO_MODELS = $(sort $(wildcard syn/models/*.sv))
 RTL_PACKAGES = $(shell grep -E '_pkg\.sv$$' $(TOP_F))
 NETLIST_SOURCES = $(RTL_PACKAGES) $(CELL_MODELS) $(MACRO_MODELS) $(LAYOUT_NETLIST)
 
+# The cover-point collectors bind to signals inside rsp_top that a flat netlist no longer has.
 netlist-test: $(LAYOUT_NETLIST)
 	mkdir -p $(BUILD)/netlist
-	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) -f $(TB_F) --top tb_top -GNUM_NODES=$(NETLIST_NODES) +test=$(NETLIST_TEST) \
+	grep -v 'rsp_cov_' $(TB_F) > $(BUILD)/netlist/tb.f
+	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) -f $(BUILD)/netlist/tb.f --top tb_top -GNUM_NODES=$(NETLIST_NODES) +test=$(NETLIST_TEST) \
 		+seed=$(NETLIST_SEED) --seed $(NETLIST_SEED) +rundir=$(BUILD)/netlist/$(NETLIST_TEST) \
 		| tee $(BUILD)/netlist/$(NETLIST_TEST).log
 	grep -q "TEST $(NETLIST_TEST) PASSED" $(BUILD)/netlist/$(NETLIST_TEST).log
