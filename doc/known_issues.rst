@@ -21,9 +21,9 @@ Missed targets
    * - 1,000 reconfigurations at 80 % load
      - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
    * - 400 MHz core clock at the slow corner, layout sign-off
-     - The whole top (444,491 cells, 143 macros, on the RTL before this tree's depth-path fixes and proxy table) went through ``make pnr`` to detailed routing in 87 minutes on four cores. After global routing the core clock met 2,500 ps with +70 ps (GMII receive +4,065 ps, transmit +3,098 ps) and hold missed by 0.06 ps at three write-data pins of the buffer's counter RAM. Detailed routing ended with 4,329 router DRC violations, 3,930 of them on M4 in the 2 um channels between register-file macros (``MACRO_PLACE_HALO`` of 2 um), and extraction refused the layout, so no sign-off report was written and ``make pnr`` fails. On the routed layout with placement wire estimates, the fast corner misses hold by up to 14.3 ps. This is one attempt of the layout. The depth paths of the Synthesis note are fixed in the RTL of this tree (servo, timestamp seconds, PTP and proxy counters, generator period counters, the buffer reader's action into the tagger, the queue's reservation total), except two single adds from the MAC's sample register (about -100 to -210 ps in the netlist before buffering), but neither synthesis nor layout was run on the merged tree.
+     - Two attempts at the whole-top layout were made, and ``make pnr`` fails on both. The first (on the RTL before the depth-path fixes and the proxy table in RAM, 444,491 cells, 143 macros, 2 um macro halo) met setup with +70 ps after global routing and missed hold by 0.06 ps, then ended detailed routing with 4,329 router DRC violations, and on the routed layout with placement wire estimates the fast corner missed hold by up to 14.3 ps. The second (this tree's RTL, 442,750 cells, 151 macros, a 6 um halo at the pin sides, 45 % utilization and a 20 ps hold repair margin) met setup after global routing with +19.1 ps at WC on the core clock (403 MHz) and +3,062 ps or more on the GMII clocks, and missed hold at BC by 10.8 to 13.9 ps on every clock (24,671 endpoints) on registers' own enable loops, because the SDC's 50 ps clock uncertainty also applies to hold and both hold repairs stopped at the flow's buffer limit after 251,607 buffers. Detailed routing ended after 90 minutes on four cores with 8,087 violations and unrouted nets, 8,075 of them at the pin edges of the ``fakeregfile_128x64`` macros, where the abstract's M4 pins sit between the macro's own M4 power rails, so the wider channels did not remove them. Extraction and the sign-off report were reached in neither run. The miss stands with the best figures of the two: setup +70 ps, hold -13.9 ps at BC after global routing, 4,329 router DRC violations. No layout unit by unit was run.
    * - equivalence of the netlists with the RTL
-     - ``make equiv`` found synthesis's netlist and the routed netlist different from the RTL after the resets, at the write-data pin of a macro of the queue's pool RAM in the first cycle. Synthesis had made 2,103 register bits that no reset sets into constants. The difference has not been traced, so the check does not pass.
+     - The difference that ``make equiv`` found at a macro pin of the queue's pool RAM came from synthesis making unreset registers into constants (``u_queue`` ``in_entry``), and synthesis now keeps them (a small design with the same register then proves equal in reset mode). On the netlist of this tree the whole-top check gave no answer in two runs (90 minutes on one thread, 65 minutes on four threads, exit 2), and no routed netlist exists, so the check does not pass. No proof unit by unit was run.
    * - 90 % line and branch coverage
      - Not shown. ``make coverage`` has not completed: Verilator puts every test task into one initial process of ``tb_top``, which gave 349 MB of C++ with one function of 347,000 lines, and the build did not finish. The unit testbenches alone reach 95.2 % of lines and 95.0 % of branches of the RTL they hold. ``make coverage`` is therefore not in ``make ci``. The cover points pass in ``make cover-points`` with 10 bins listed with their reasons.
    * - every enabled mutant killed, every part of the design with rows in CI
@@ -86,7 +86,7 @@ Weaknesses
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, and CI is already past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.
-   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from ``gmii_tx_rst_n[5]`` into the first synchronizer stages and reports -70 ps on them.
-     - The limit is written between clocks, and layout timing applies it only there. The worst core path of the same estimate is +15 ps.
+   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -69 ps on them (``gmii_rx_rst_n[3]`` in ``make synth`` of this tree). Its worst core register-to-register path is -2.4 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
+     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period, and the layout after global routing met the core clock with +19.1 ps.
    * - Hold at the fast corner is not timed through the XOR and XNOR cells, whose fast-corner library has no input-to-output arcs.
      - The layout run warns about the missing arcs. No other library of the fast corner is on the machine.
