@@ -14,6 +14,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+NEW_TESTS = ROOT / "dv" / "mutants" / "new_tests.txt"
 PROVER = ROOT / "dv" / "mutants" / "equiv" / "prove_equiv.py"
 TOP_LIST = ROOT / "dv" / "tests" / "cases" / "top_tests.txt"
 MAX_WAIVERS = 2
@@ -43,6 +44,31 @@ def read_names(path):
             key, _, reason = line.partition(" ")
             names[key] = reason.strip()
     return names
+
+
+def read_new_tests(rows):
+    """Rows that run against a later test in place of the drawn one: ID TEST REASON."""
+    if not NEW_TESTS.exists():
+        return {}
+    ids = {row["id"] for row in rows}
+    listed = set(node_counts())
+    tests = {}
+    for number, line in enumerate(NEW_TESTS.read_text().splitlines(), 1):
+        words = line.split(None, 2)
+        if not words or words[0].startswith("#"):
+            continue
+        where = f"{NEW_TESTS.name}:{number}"
+        if len(words) < 3:
+            sys.exit(f"run_mutants: {where}: a row id, a test and a reason are needed")
+        row_id, test = words[0], words[1]
+        if row_id not in ids:
+            sys.exit(f"run_mutants: {where}: row {row_id} is not in the table")
+        if row_id in tests:
+            sys.exit(f"run_mutants: {where}: row {row_id} is listed twice")
+        if test not in listed:
+            sys.exit(f"run_mutants: {where}: {test} is not a top-level test")
+        tests[row_id] = test
+    return tests
 
 
 def build_folder(given):
@@ -103,8 +129,8 @@ def expected_time(row, proved, times, nodes):
         return times[row["id"]]
     if row["id"] in proved:
         return GUESS_PROOF_S
-    if row["test"] in nodes:
-        return GUESS_NODE_S * nodes[row["test"]]
+    if row["run_test"] in nodes:
+        return GUESS_NODE_S * nodes[row["run_test"]]
     return GUESS_UNIT_S
 
 
@@ -153,7 +179,7 @@ def prove_row(row, build, timeout):
     return f"not proved equivalent: {last_line(proc.stdout + proc.stderr)}"
 
 
-def test_row(row, build, timeout):
+def test_row(row, test, build, timeout):
     copy, problem = make_copy(row, build)
     if problem:
         return problem
@@ -164,7 +190,7 @@ def test_row(row, build, timeout):
     try:
         proc = subprocess.run(
             [sys.executable, "dv/run_tests.py", "--root", str(copy), "--only",
-             row["test"], "--timeout", str(timeout), "--jobs", "1"],
+             test, "--timeout", str(timeout), "--jobs", "1"],
             cwd=copy, env=env, capture_output=True, text=True, timeout=timeout + 60)
     except subprocess.TimeoutExpired:
         return "survived (wall-clock limit, no kill)"
@@ -184,7 +210,7 @@ def run_row(row, build, proved, args):
     if row["id"] in proved:
         outcome = prove_row(row, build, args.proof_timeout)
     else:
-        outcome = test_row(row, build, args.timeout)
+        outcome = test_row(row, row["run_test"], build, args.timeout)
     return row, outcome, time.time() - start
 
 
@@ -203,6 +229,9 @@ def main():
 
     build = build_folder(args.build)
     rows = read_rows()
+    new_tests = read_new_tests(rows)
+    for row in rows:
+        row["run_test"] = new_tests.get(row["id"], row["test"])
     enabled = read_names(ENABLED)
     waivers = read_names(WAIVERS)
     if len(waivers) > MAX_WAIVERS:
@@ -238,8 +267,11 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, outcome, elapsed = future.result()
             waived = row["id"] in waivers and outcome not in PASSED
+            test = row["test"]
+            if row["run_test"] != test:
+                test = f"{row['run_test']} (drawn {test})"
             print(f"m{row['id']:>3} {row['unit']:14} {row['file']}:{row['line']} "
-                  f"{row['operator']:16} {row['test']:20} {elapsed:6.0f} s  {outcome}"
+                  f"{row['operator']:16} {test:20} {elapsed:6.0f} s  {outcome}"
                   + (f" (waived: {waivers[row['id']]})" if waived else ""),
                   flush=True)
             times[row["id"]] = elapsed
