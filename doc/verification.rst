@@ -1335,6 +1335,23 @@ The runner also works alone, from any folder and with a relative or absolute ``B
 
    python3 dv/mutants/run_mutants.py --only 50 --jobs 1
 
+Later tests
+~~~~~~~~~~~
+
+A row keeps the test that the draw gave it, and the table is never edited by hand. When that test cannot reach the fault, a later top-level test that does is named in ``dv/mutants/new_tests.txt``, one line per row with the row number, the test and the reason. The runner then runs the row against that test, and the report shows it with the drawn test in parentheses. The runner stops before any row runs if a listed row is not in the table, is listed twice, has no reason, or names a test that is not in ``dv/tests/cases/top_tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Drawn test
+     - Test run
+     - Why
+   * - 61
+     - ``host_ring_host``
+     - ``reset_rx``
+     - The drawn test resets neither side of a MAC's FIFO while the other runs. Each receive reset of ``reset_rx`` comes under traffic and flushes the read side of port 0's receive FIFO.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1421,7 +1438,7 @@ The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on 
 
 Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 451 to 772 s, but no full run has been made since. Row 44 is now the longest row. The run stays above the half hour that CI aims at.
 
-The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host``. These rows survive and keep their parts off the enabled list:
+The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host`` and row 61 by ``reset_rx``, so ``common`` is enabled. ``make mutants ONLY="common top" NPROC=3`` killed rows 61 and 62 in 83 s and 84 s, and row 63 survived ``host_ring_host`` in 79 s. With the fault, the read side of port 0's receive FIFO keeps its pointers through the flush. Port 0 then counted one good frame where 16 were expected, the host got 16 of 32 frames, port 1 forwarded none whole, and the MAC checker's bound on the receive timestamp failed. ``reset_rx`` passed in the simulator on the original RTL (``make test-only ONLY=reset_rx``). These rows survive and keep their parts off the enabled list:
 
 .. list-table::
    :header-rows: 1
@@ -1434,14 +1451,10 @@ The last draw added rows for the shared wrappers of ``rtl/common`` and for the t
      - tagger
      - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
      - That length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and append no trailer, so the VLAN LSDU size is never sent. No proof has passed. Partition by partition, eqy compares the register ``lsdu_vlan`` itself, which does differ. One merged partition with the tagger's nets unmatched gave ``abc pdr`` no result, and k-induction at depth 4 with the shown LSDU size as a compared output failed its induction step, not traced.
-   * - 61
-     - common
-     - the read side of the clock-crossing FIFO clears its pointers on its own reset only, and no longer on a flush
-     - ``host_ring_host`` resets neither side of a MAC's FIFO while the other runs, so no flush reaches the read side.
    * - 63
      - top
      - the supervision generator's timestamp is valid (zero) at the host mux
-     - The receive time goes only into the frame's metadata word. The transparent clock reads it for PTP frames and the host sees it for frames delivered to it, and an own supervision frame is neither. No proof has been set up.
+     - The receive time goes into the frame's metadata word and, for a PTP frame only, into the classifier's PTP record. The transparent clock reads the word for PTP event frames and the host sees it for frames delivered to it, and an own supervision frame is neither, so we expect no test to catch the row. The word crosses the classifier, the buffer and the queues before the transparent clock reads it, so a proof must hold the whole switch, and none has been set up.
 
 Supervision tests
 -----------------
