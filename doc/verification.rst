@@ -1320,7 +1320,7 @@ The first runs of the other harnesses failed on environments that the specificat
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
 
 Runs
 ~~~~
