@@ -27,7 +27,7 @@ Missed targets
    * - 90 % line and branch coverage
      - Not shown. ``make coverage`` has not completed: Verilator puts every test task into one initial process of ``tb_top``, which gave 349 MB of C++ with one function of 347,000 lines, and the build did not finish. The unit testbenches alone reach 95.2 % of lines and 95.0 % of branches of the RTL they hold. ``make coverage`` is therefore not in ``make ci``. The cover points pass in ``make cover-points`` with 10 bins listed with their reasons.
    * - every enabled mutant killed, every part of the design with rows in CI
-     - Rows 42 (tagger), 61 (shared wrappers of ``rtl/common``) and 63 (top level) survive their tests and have no passing equivalence proof, so their parts are left out of ``dv/mutants/enabled.txt``. Row 42 changes a length that is only picked for formats that insert no tag or trailer, and row 63 a timestamp that only PTP frames and frames delivered to the host show, so both may leave every output unchanged, but no proof of either has passed. Row 61 stops a flush from clearing the read side of a MAC's clock-crossing FIFO, and its test ``host_ring_host`` makes no such flush. Rows 44, 50, 56 and 58 are proved equivalent and run as proofs in ``make mutants``. The last full ``make mutants NPROC=2`` took 2,855 s on a loaded machine, above the half hour that CI aims at.
+     - Rows 42 (tagger) and 63 (top level) survive their tests and have no passing equivalence proof, so their parts are left out of ``dv/mutants/enabled.txt``. Row 42 changes a length that is only picked for formats that insert no tag or trailer, and row 63 the receive time of the node's own supervision frames, which only PTP frames and frames delivered to the host show, so both may leave every output unchanged, but no proof of either has passed. Row 61 is run against ``reset_rx`` through ``dv/mutants/new_tests.txt`` and is killed, so the shared wrappers of ``rtl/common`` are enabled. Rows 44, 50, 56 and 58 are proved equivalent and run as proofs in ``make mutants``. The last full ``make mutants NPROC=2`` took 2,855 s on a loaded machine, above the half hour that CI aims at.
 
 Failing tests
 -------------
