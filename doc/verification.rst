@@ -1807,7 +1807,7 @@ Assumptions
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make ci``. It runs ``make lint`` and ``make elab`` first (about 35 s together, one after the other), so that a lint error stops the run at once. Then ``make ci-long`` hands everything else to the test runner, ``dv/run_tests.py``, which keeps ``NPROC`` job slots busy (one per core by default). Each unit testbench and top-level test takes one slot. Three make targets run as steps of the same runner, each in the slots it keeps busy:
+``.ci/run`` calls ``make ci``. It runs ``make lint`` and ``make elab`` first (about 35 s together, one after the other), so that a lint error stops the run at once. Then ``make ci-long`` hands everything else to the test runner, ``dv/run_tests.py``, which keeps ``NPROC`` job slots busy (one per core by default). Each unit testbench and top-level test takes one slot. Four make targets run as steps of the same runner, each in the slots it keeps busy:
 
 .. list-table::
    :header-rows: 1
@@ -1824,6 +1824,9 @@ Continuous integration
    * - ``mutants``
      - ``MUTANT_JOBS`` (3)
      - ``make mutants`` with ``NPROC`` set to ``MUTANT_JOBS``
+   * - ``coverage``
+     - ``COV_JOBS`` (3)
+     - ``make coverage`` over the subset ``dv/coverage/cov_ci.txt``, with ``NPROC`` set to ``COV_JOBS``
 
 The runner never starts more jobs than it has slots, and no step waits for the tests to end. Note that the equivalence proof of mutant row 58 runs two solver jobs in one of the mutants' slots.
 
@@ -1842,8 +1845,6 @@ Failures and limits
 ~~~~~~~~~~~~~~~~~~~
 
 Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. A step runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
-
-Coverage joins as one more step of ``make ci-long``, ``--step 3 coverage "$(STEP_MAKE) coverage"``, with the number of slots its build and runs keep busy.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
