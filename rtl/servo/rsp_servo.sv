@@ -629,7 +629,7 @@ module rsp_servo
       evt       <= '0;
     end else begin
       if (emit) begin
-        offset_ns <= (emit_action == ACT_PI) ? 32'(emit_e[31:16]) : emit_large_ns;
+        offset_ns <= (emit_action == ACT_PI) ? 32'(signed'(emit_e[31:16])) : emit_large_ns;
       end
       evt.sample  <= s6_valid && !step_busy;
       evt.pair    <= emit && emit_pair && !time_set;
