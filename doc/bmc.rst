@@ -27,7 +27,7 @@ The datasets are ranked by one key, lowest best:
 
 The first six fields give the comparison of two grandmasters in IEEE 1588. When the grandmaster is the same, the fewer steps win, then the lower sender identity and then the lower receiving port, which stands in for the standard's topology comparison. This node's own dataset D0 uses the ``BMC_*`` dataset registers and the node's clock identity as grandmasterIdentity, and it is compared with the best foreign entry on the first six fields only.
 
-The node's clock identity is ``CLOCK_ID`` of the active set of port 0, or the EUI-64 of that set's node address while the register is zero (interface specification, section Port registers). The top registers it once and gives it to this unit, the generator and the servo as a port of its own (``clock_id``). A commit that changes it applies to the Announces taken from the cycle after it reaches the unit and to D0 at the next sweep. Entries already in the table stay until they time out, so the node's own Announces of the old identity that are still on their way are taken as foreign. They come once per Announce interval at most, are never qualified and time out.
+The node's clock identity is the active pair of the ``CLOCK`` registers, or the EUI-64 of port 0's active node address while that pair is zero (interface specification, section Clock identity registers). The top registers it once and gives it to this unit, peer delay, the generator and the servo as a port of their own (``clock_id``). A change applies to the Announces taken from the cycle after it reaches the unit and to D0 at the next sweep. Entries already in the table stay until they time out, so the node's own Announces of the old identity that are still on their way are taken as foreign. They come once per Announce interval at most, are never qualified and time out.
 
 Every ``BMC_SWEEP`` + 1 ticks a sweep reads the 12 entries one per cycle. The first pass finds the best qualified entry (Ebest) and removes entries that timed out. The second pass marks every port that holds a qualified entry from Ebest's grandmaster. The decision follows the second pass.
 

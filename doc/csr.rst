@@ -24,7 +24,7 @@ Structure
    * - ``rsp_csr_ptp``
      - registers of the PTP units (range 0x4000 to 0x4FFF): peer delay settings out as ``pdelay_cfg``, results and counters read from ``pdelay_sts``, and the link delay each rewriter adds
    * - ``rsp_csr_clock``
-     - servo, best-master and generator registers (0x4800 to 0x4AFF): their settings out as ``servo_cfg``, ``bmc_cfg`` and ``gen_cfg``, their status in, and their counters in flops
+     - servo, best-master, generator and clock identity registers (0x4800 to 0x4BFF): their settings out as ``servo_cfg``, ``bmc_cfg`` and ``gen_cfg``, the active clock identity out as ``clock_id``, their status in, and their counters in flops
    * - ``rsp_csr_pkg``
      - packing of a configuration set into ``PORT_CTRL`` and the address words
    * - ``rsp_csr_chk``

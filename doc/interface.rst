@@ -648,7 +648,7 @@ Both generated messages are 68 bytes without FCS before any tag, multi-byte fiel
    * - 34 to 41
      - sourcePortIdentity.clockIdentity
      - clock identity of the exchange (see below)
-     - clock identity of the port's active set when the frame starts
+     - the node's clock identity when the frame starts
    * - 42 to 43
      - sourcePortIdentity.portNumber
      - port + 1
@@ -711,7 +711,10 @@ Two responders
   IEEE 1588 treats several Pdelay_Resp to one Pdelay_Req as a fault of the link. A matching Pdelay_Resp that comes after the first matching one of the same exchange, from the same responder or another, counts ``PD_MULTI_RESP`` once for the exchange, and the exchange gives no sample and is missed. A second response that comes after the tick belongs to no exchange and is ignored.
 
 Clock identity in flight
-  The Pdelay_Req of an exchange carries the portIdentity of the port's active set in the cycle of the tick that starts the exchange, and the responses of that exchange are matched against that identity until the next tick. A commit that changes the port's clock identity or node address during an exchange therefore never costs that exchange, and the next exchange uses the new identity. A Pdelay_Resp carries the identity of the active set when its frame starts. Missed exchanges count ``PD_RESP_MISSED``. When ``PD_LOST_LIMIT`` exchanges in a row are missed (0 acts as 1), the link delay becomes invalid: ``PD_VALID`` and ``PORT_STATUS.LINK_DELAY_VALID`` of the port fall, and the transparent clock adds ``LINK_DELAY`` of the port instead. The next good sample seeds the filter again and sets the flag. Clearing ``ENABLE`` of a port makes its link delay invalid at once and ends its exchange without counting it. ``PD_DELAY`` keeps its last value while invalid.
+  The Pdelay_Req of an exchange carries the node's clock identity of the cycle of the tick that starts the exchange, with the port's portNumber, and the responses of that exchange are matched against that portIdentity until the next tick. A new clock identity that becomes active during an exchange (section Clock identity) therefore never costs that exchange, and the next exchange uses the new identity. A Pdelay_Resp carries the identity in use when its frame starts.
+
+Lost exchanges
+  Missed exchanges count ``PD_RESP_MISSED``. When ``PD_LOST_LIMIT`` exchanges in a row are missed (0 acts as 1), the link delay becomes invalid: ``PD_VALID`` and ``PORT_STATUS.LINK_DELAY_VALID`` of the port fall, and the transparent clock adds ``LINK_DELAY`` of the port instead. The next good sample seeds the filter again and sets the flag. Clearing ``ENABLE`` of a port makes its link delay invalid at once and ends its exchange without counting it. ``PD_DELAY`` keeps its last value while invalid.
 
 Bound
   Between two nodes of this design with ``RX_LATENCY`` and ``TX_LATENCY`` zero, every good sample lies within ±2.5 ns of the cable delay of the link (the time from the SFD edge on one node's transmit lines to the same edge on the other's receive lines), at any GMII clock offset up to ±100 ppm, when both core clocks run at their nominal rate. Each of the four timestamps is within ±1.25 ns of its edge, which gives ±5 ns on (t4 - t1) - turnaround, halved by the shift (which rounds down by at most 2^-16 ns more). A rate difference r between the two residence counters adds up to |r| x turnaround / 2, and a rate error e of the measuring node's counter adds |e| x cable delay. The filtered value is a weighted mean of good samples and stays within the same bound, less at most 2^``SHIFT`` x 2^-16 ns of truncation. With a two-step peer whose timestamps are whole nanoseconds of PTP time, each of them within -1.25 ns to +2.25 ns of its edge, the bound is ±3 ns.
@@ -868,7 +871,7 @@ Where requests meet
      - the ring frame goes first
    * - Follow_Up and the hold timeout of its Sync in one cycle
      - the Sync is released and converted
-   * - commit of a new clock identity or node address and a peer delay exchange of that port in progress
+   * - a new clock identity becomes active while a peer delay exchange is in progress
      - the exchange keeps the identity of its Pdelay_Req until the next tick
    * - second matching Pdelay_Resp and the tick that ends its exchange in one cycle
      - the response is ignored and counts nowhere
@@ -880,7 +883,7 @@ The node has one ordinary clock, made of the time base, the servo, the best-mast
 
 - The best-master unit compares the Announces of every GMII port with each other and with this node's dataset, and sets each port's state (``BMC_STATE``). Both ring ports of the pair that faces the grandmaster are slaves. The node claims master on every port in ``BMC_PORTS`` only after no better Announce has been heard for the receipt timeout plus the holdoff, and no port changes state more than once per holdoff.
 - With ``SERVO_CTRL.FROM_BMC`` set, the servo takes the Syncs of the slave ports from the grandmaster that the best-master unit names. Otherwise it takes those of ``SERVO_CTRL.PORTS`` from ``SERVO_GM``. When a Sync reaches the servo on both ring ports of a pair within ``SERVO_WINDOW``, the mean of the two offsets is used.
-- The servo ignores every Sync and Follow_Up whose sender clockIdentity is the node's clock identity (port 0's, section Port registers), also with ``SERVO_CTRL.ANY_GM`` set. It compares each record with the identity of the cycle in which it is taken. A commit of a new identity therefore leaves a pending two-step Sync in place, and its Follow_Up completes it unless the Follow_Up itself carries the new identity.
+- The servo ignores every Sync and Follow_Up whose sender clockIdentity is the node's clock identity, also with ``SERVO_CTRL.ANY_GM`` set.
 - A sample whose origin nanoseconds (the originTimestamp of a one-step Sync, or the preciseOriginTimestamp of a Follow_Up) are 10^9 or more is refused. It counts ``SERVO_BAD_ORIGIN`` and not ``SERVO_SAMPLES``, and it neither steps, slews, pairs nor moves ``freq_adj``. A Follow_Up refused this way still empties its port's pending two-step Sync. While the time is not acquired, the next good sample steps.
 - The servo steps the PTP time only at the first acquisition after core reset. When both copies of the first Sync reach it together, the first one steps the time and the other is dropped, as is every Sync received before a set of the PTP time (unit note *Servo*, section Samples around a set). After that it moves the time only by slews at ``SLEW_RATE``, so the time never moves back, also across a change of grandmaster, and ``pps`` and ``sample_pulse`` follow the disciplined time.
 - A set pulse to the time base, by ``TIME_SET`` or by the servo's step, ends the slew in progress in the time base and drops everything of the servo that is in flight in that cycle, at every stage: samples, pending two-step Syncs, the held sample, slews, rate updates and a step on its way. After a ``TIME_SET`` the PTP time is exactly the value written plus the time elapsed since, at the rate of ``freq_adj``. Only samples received after the set slew it or change ``freq_adj``, and a servo step that was on its way at the set is dropped for good, since the time is then acquired.
@@ -889,6 +892,16 @@ The node has one ordinary clock, made of the time base, the servo, the best-mast
 - While ``GEN_CTRL.TWO_STEP`` is set, the Sync has the twoStep flag and the same originTimestamp and correction as a one-step Sync. Each Sync frame is followed by a Follow_Up (messageType 8, controlField 2, 44 bytes from the PTP header on) to the same ports, with the same sequenceId, sourcePortIdentity, domainNumber and logMessageInterval, preciseOriginTimestamp equal to the Sync's originTimestamp and a zero correctionField. On every port the Follow_Up leaves after its Sync and before the next Sync. preciseOriginTimestamp plus the correctionFields of Sync and Follow_Up is the PTP time of the Sync's SFD on that port, to the same bound as above.
 - The generator's Syncs, one- or two-step, are completed by the transparent clock, and its Follow_Ups are sent as built. Its two-step Syncs enter on the host port, so the step converter never holds them. A Follow_Up received on a GMII port is still never forwarded, and a two-step Sync received on a GMII port is converted as described under Step converter. ``GEN_SYNC_SENT`` and ``GEN_FOLLOW_UP_SENT`` count the frames taken by the local frame mux, one per group. A Sync that becomes due before the previous Sync and all its Follow_Ups were handed over is skipped and counted in ``GEN_LATE``.
 - A slave of this design behind a two-step master takes the Sync and its Follow_Up into its servo as one sample (unit note *Servo*, section Samples), and forwards the Sync on the ring as a converted one-step Sync.
+
+Clock identity
+~~~~~~~~~~~~~~
+
+The node has one clock identity, which software sets in the ``CLOCK`` registers and makes active with ``CLOCK_COMMIT`` (section Clock identity registers). Peer delay, the best-master unit, the generator and the servo all use it, and every GMII port adds its own portNumber (port + 1) where a portIdentity is sent or matched. The four units change to a new identity in the same cycle. What is in flight in that cycle behaves as follows:
+
+- Peer delay keeps the identity of each exchange from the tick that starts it, so the exchange completes against the identity of its Pdelay_Req, and the next exchange uses the new one (section Link delay). A Pdelay_Resp takes the identity in use when its frame starts.
+- The servo compares every record with the identity of the cycle in which it is taken. A two-step Sync that is pending across the change stays pending, and its Follow_Up completes it unless the Follow_Up itself carries the new identity.
+- The best-master unit compares the Announces taken from that cycle with the new identity and uses it in its own dataset from the next sweep. A grandmaster node reports the new identity in ``BMC_GM_HI`` and ``BMC_GM_LO`` from the next cycle.
+- The generator takes the identity when it starts a round of Syncs (with their Follow_Ups) or of Announces, and keeps it for every frame of that round. A two-step Sync and its Follow_Up therefore always carry the same identity, and the round after the change carries the new one.
 
 Registers
 ---------

@@ -51,6 +51,9 @@ Ports
    * - ``active[6]``
      - in
      - active configuration set of each GMII port (``enable``, ``node_addr``)
+   * - ``clock_id``
+     - in
+     - the node's clock identity, registered in the top
    * - ``pcfg``
      - in
      - ``pdelay_cfg_t`` from the register block
@@ -66,7 +69,7 @@ The records are broadcast to every PTP unit, so the top ANDs the ``ready`` of al
 Exchanges
 ---------
 
-A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTERVAL`` microseconds (a value of 0 acts as 1). At every tick each port with ``PD_CTRL.ENABLE`` set closes its exchange, and starts a new one when its active set is enabled. Starting an exchange advances the port's sequenceId, keeps the clock identity of the port's active set for the exchange, and asks the frame builder for a Pdelay_Req. Clearing ``ENABLE`` sends the port to idle at once, without counting the exchange, and makes its link delay invalid.
+A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTERVAL`` microseconds (a value of 0 acts as 1). At every tick each port with ``PD_CTRL.ENABLE`` set closes its exchange, and starts a new one when its active set is enabled. Starting an exchange advances the port's sequenceId, keeps the node's clock identity (``clock_id``) for the exchange, and asks the frame builder for a Pdelay_Req. Clearing ``ENABLE`` sends the port to idle at once, without counting the exchange, and makes its link delay invalid.
 
 .. list-table:: Exchange state of a port
    :header-rows: 1
@@ -95,7 +98,7 @@ A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTER
 
 A response matches when it arrives on the same port, its sequenceId is the port's current one, and its requestingPortIdentity is the identity kept for the exchange (that clock identity with portNumber port + 1). Other responses are ignored. Only the first matching response of an exchange is used, and the unit keeps its sourcePortIdentity. A Pdelay_Resp_Follow_Up completes the exchange only when it matches in the same way and carries that sourcePortIdentity. The transmit time t1 of the request comes from the rewriter at any time before the tick. An exchange without it stays in ready and is missed at the tick.
 
-The identity is kept per exchange rather than read from the active set, so that a commit of a new clock identity or node address during an exchange never costs that exchange. The request itself is built with the kept identity, and a Pdelay_Resp with the identity of the active set when its frame starts.
+The identity is kept per exchange rather than read from ``clock_id``, so that a new clock identity that becomes active during an exchange never costs that exchange. The request itself is built with the kept identity, and a Pdelay_Resp with ``clock_id`` when its frame starts.
 
 A matching Pdelay_Resp after the first one of the same exchange, from any responder and in any state, marks the exchange as answered twice and counts ``PD_MULTI_RESP`` once. Such an exchange gives no sample. A good sample therefore waits in a per-port result register for the tick that ends its exchange, and only then enters the filter with ``PD_SAMPLE`` and the valid flag. A sample whose pipeline result comes back after that tick (it was issued within the pipeline depth of the tick) is committed when it arrives, unless the exchange was marked. The filter does not move between the issue of a sample and its commit, because a port commits at most one sample per exchange, so the filtered value that the pipeline read is still current.
 
@@ -142,7 +145,7 @@ A two-step turnaround of one second or more, a turnaround that does not fit in 4
 Frame builder
 -------------
 
-The builder takes pending responses ahead of pending requests, lower port first, and sends one frame of 68 bytes (9 words) at a time on ``gen_o``. The frame layout is given in the interface specification (section Peer delay). The source address comes from the port's active set when the frame starts. The clockIdentity of a Pdelay_Req is the one kept for its exchange, and that of a Pdelay_Resp the one of the active set when the frame starts. The portNumber is the port plus one. ``gen_dest`` is 8 plus the port, so the frame goes to that port alone. ``gen_ts_o.valid`` is high with a Pdelay_Resp and carries t2 in ``ts.res[47:0]``, with the upper bits and the PTP time zero.
+The builder takes pending responses ahead of pending requests, lower port first, and sends one frame of 68 bytes (9 words) at a time on ``gen_o``. The frame layout is given in the interface specification (section Peer delay). The source address comes from the port's active set when the frame starts. The clockIdentity of a Pdelay_Req is the one kept for its exchange, and that of a Pdelay_Resp is ``clock_id`` when the frame starts. The portNumber is the port plus one. ``gen_dest`` is 8 plus the port, so the frame goes to that port alone. ``gen_ts_o.valid`` is high with a Pdelay_Resp and carries t2 in ``ts.res[47:0]``, with the upper bits and the PTP time zero.
 
 Path through the switch
 -----------------------
@@ -167,7 +170,7 @@ Verification
 
 The unit testbench (``dv/unit/pdelay``) plays the six classifiers, the rewriters and the host adapter. A peer model on each port answers the requests it takes from ``gen_o``, as a one-step or two-step responder with random turnaround, correctionFields, late, wrong or missing answers and receive resets. Its reference computes every sample, the filter and the valid flag from this note in 64-bit integer arithmetic, and compares the link delay, the flags and every counter after each interval. It also compares every generated frame byte for byte with the IEEE 1588 layout written in the testbench, with random backpressure on ``gen_o`` and on the records (the other PTP units' part of ``ready``).
 
-The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 17 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, samples at both ends of the range, a commit of a new clock identity during the exchange (a quarter of them back to zero, so the identity falls back to the node address), a follow-up from another responder ahead of the right one (which is sometimes missing), and the faults a second Pdelay_Resp from another responder, no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset, sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
+The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 17 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, samples at both ends of the range, a new clock identity during the exchange (the same value on every port), a follow-up from another responder ahead of the right one (which is sometimes missing), and the faults a second Pdelay_Resp from another responder, no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset, sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
 
 .. list-table::
    :header-rows: 1

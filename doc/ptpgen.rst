@@ -34,12 +34,12 @@ Two timers count core cycles down, one for Sync (``GEN_SYNC_PERIOD``) and one fo
 
 A Sync that is due goes before an Announce that is due. A message that becomes due while the previous one of its kind is still being sent is counted as late in ``GEN_LATE`` and skipped, so a stalled mux never builds a queue of stale messages.
 
-In two-step mode each Sync copy is followed at once by the Follow_Up of the same group, before the Sync of the next group starts: Sync to pair 0, Follow_Up to pair 0, Sync to pair 1, and so on. A two-step Sync counts as being sent until its last Follow_Up has been taken, so a Sync that becomes due before that is late. The mode is taken when a Sync starts and holds for all its copies, so a write of ``TWO_STEP`` applies from the next Sync. The groups are also taken when a message starts, so every group that got a two-step Sync gets its Follow_Up.
+In two-step mode each Sync copy is followed at once by the Follow_Up of the same group, before the Sync of the next group starts: Sync to pair 0, Follow_Up to pair 0, Sync to pair 1, and so on. A two-step Sync counts as being sent until its last Follow_Up has been taken, so a Sync that becomes due before that is late. The mode is taken when a Sync starts and holds for all its copies, so a write of ``TWO_STEP`` applies from the next Sync. The groups are also taken when a message starts, so every group that got a two-step Sync gets its Follow_Up. So is the clock identity, so a Sync and its Follow_Ups always carry the same sourcePortIdentity, and a new identity applies from the next message.
 
 Frames
 ------
 
-Every frame is an untagged Ethernet frame with destination ``GEN_DST_MAC``, source ``GEN_SRC_MAC`` and EtherType 0x88F7, followed by the PTP message. The common header carries transportSpecific from ``GEN_CTRL``, versionPTP 2, the messageLength, ``GEN_DOMAIN``, a zero correctionField, the node's clock identity (``clock_id``, from ``CLOCK_ID`` of port 0) with the group's portNumber, the sequenceId, the controlField (0 for Sync, 2 for Follow_Up, 5 for Announce) and the logMessageInterval from ``GEN_CTRL`` (that of Sync for a Follow_Up). The flagField of a one-step Sync is zero. A two-step Sync has only twoStep set (0x0200, byte 20 of the frame is 0x02). The flagField of a Follow_Up is zero, and that of an Announce is ``GEN_ANNOUNCE_FLAGS``. A Follow_Up has the sequenceId of its Sync.
+Every frame is an untagged Ethernet frame with destination ``GEN_DST_MAC``, source ``GEN_SRC_MAC`` and EtherType 0x88F7, followed by the PTP message. The common header carries transportSpecific from ``GEN_CTRL``, versionPTP 2, the messageLength, ``GEN_DOMAIN``, a zero correctionField, the node's clock identity (``clock_id``, taken when the message starts) with the group's portNumber, the sequenceId, the controlField (0 for Sync, 2 for Follow_Up, 5 for Announce) and the logMessageInterval from ``GEN_CTRL`` (that of Sync for a Follow_Up). The flagField of a one-step Sync is zero. A two-step Sync has only twoStep set (0x0200, byte 20 of the frame is 0x02). The flagField of a Follow_Up is zero, and that of an Announce is ``GEN_ANNOUNCE_FLAGS``. A Follow_Up has the sequenceId of its Sync.
 
 .. list-table::
    :header-rows: 1

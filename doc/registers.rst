@@ -4,10 +4,10 @@ Access rules
 ~~~~~~~~~~~~
 
 - Every access completes with ``pready`` high in the first cycle of its access phase, except counter reads, which complete in the second cycle. ``pready`` is low during core reset. Registers are served during the init phase.
-- An access to an address that is not in the tables, or whose ``paddr[1:0]`` is not zero, completes with ``pslverr`` high, reads zero and changes nothing. So do the addresses of the proxy node table range (0x3000 to 0x3FFF) and of the supervision range (0x5000 to 0x50FF) that are not in their tables, and the range reserved for the other PTP units (0x4200 to 0x4FFF, apart from the servo, best-master and generator blocks).
+- An access to an address that is not in the tables, or whose ``paddr[1:0]`` is not zero, completes with ``pslverr`` high, reads zero and changes nothing. So do the addresses of the proxy node table range (0x3000 to 0x3FFF) and of the supervision range (0x5000 to 0x50FF) that are not in their tables, and the range reserved for the other PTP units (0x4200 to 0x4FFF, apart from the servo, best-master, generator and clock identity blocks).
 - A write applies only to the bytes whose ``pstrb`` bit is set, for every writable field.
 - A write to a read-only register is ignored and completes without error. Bits not listed read zero and ignore writes.
-- A write to ``PORT_CTRL``, ``NODE_ADDR_HI``, ``NODE_ADDR_LO``, ``CLOCK_ID_HI`` or ``CLOCK_ID_LO`` of a port whose bit is set in ``COMMIT`` completes with ``pslverr`` high and changes nothing.
+- A write to ``PORT_CTRL``, ``NODE_ADDR_HI`` or ``NODE_ADDR_LO`` of a port whose bit is set in ``COMMIT`` completes with ``pslverr`` high and changes nothing.
 - ``pprot`` is ignored.
 
 Access types used in the tables:
@@ -94,6 +94,11 @@ Address map
      - 0x0
      - 1
      - PTP generator settings and counts
+   * - CLOCK
+     - 0x4B00
+     - 0x0
+     - 1
+     - clock identity of the node, shadow and active pair
    * - SUP
      - 0x5000
      - 0x0
@@ -132,7 +137,7 @@ Global registers
      - 31:16
      - MAJOR
      - RO
-     - 0x2
+     - 0x3
      - major revision of the register map
    * - 0x008
      - STATUS
@@ -291,7 +296,7 @@ Global registers
 
 ``TABLE_EVICT`` wraps and reads zero after core reset. A read returns the evictions of every cycle before its setup phase. A new ``HOLD_TIME`` applies to every held Sync from the next tick of the hold timer.
 
-``VERSION`` reads 2.0. Revision 2.0 added ``CLOCK_ID_HI`` and ``CLOCK_ID_LO`` to every GMII port, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED``, and removed ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` of revision 1.0. The major revision steps when a register is removed or moved, the minor one when registers or fields are only added.
+``VERSION`` reads 3.0. Revision 3.0 moved ``CLOCK_ID_HI``, ``CLOCK_ID_LO``, ``ACTIVE_CLOCK_ID_HI`` and ``ACTIVE_CLOCK_ID_LO`` out of every GMII port into the ``CLOCK`` block, where one pair serves the whole node, and added ``CLOCK_COMMIT``. Revision 2.0 added the per-port clock identity, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED``, and removed ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` of revision 1.0. The major revision steps when a register is removed or moved, the minor one when registers or fields are only added.
 
 Time registers
 ~~~~~~~~~~~~~~
@@ -588,38 +593,10 @@ Port registers
      - RO
      - 0x0
      - the peer delay link delay of the port is valid (``PD_VALID``), ports 0 to 5 only
-   * - 0x030
-     - CLOCK_ID_HI
-     - 31:0
-     - ID
-     - RW
-     - 0x0
-     - clockIdentity bytes 0 to 3, byte 0 in bits 31:24, ports 0 to 5 only
-   * - 0x034
-     - CLOCK_ID_LO
-     - 31:0
-     - ID
-     - RW
-     - 0x0
-     - clockIdentity bytes 4 to 7, byte 7 in bits 7:0, ports 0 to 5 only
-   * - 0x038
-     - ACTIVE_CLOCK_ID_HI
-     - 31:0
-     - ID
-     - RO
-     - 0x0
-     - ``CLOCK_ID_HI`` of the active set, ports 0 to 5 only
-   * - 0x03C
-     - ACTIVE_CLOCK_ID_LO
-     - 31:0
-     - ID
-     - RO
-     - 0x0
-     - ``CLOCK_ID_LO`` of the active set, ports 0 to 5 only
 
-The node address is ``node_addr[47:0]`` of ``cfg_port_t`` with its first byte on the wire in bits 47:40, so the address 00-15-4E-12-34-56 is written as ``NODE_ADDR_HI`` = 0x0015 and ``NODE_ADDR_LO`` = 0x4E123456. ``RX_LATENCY``, ``TX_LATENCY`` and ``LINK_DELAY`` are not shadowed. A timestamp or a correction taken five cycles or more after the access phase of the write uses the new value. Port 6 has no time corrections, no ``PORT_STATUS`` and no clock identity, and an access to them gets ``pslverr``. After core reset both sets of every port hold the reset values of ``PORT_CTRL``, ``NODE_ADDR_HI``, ``NODE_ADDR_LO``, ``CLOCK_ID_HI`` and ``CLOCK_ID_LO`` with epoch 0, and set 0 is active.
+The node address is ``node_addr[47:0]`` of ``cfg_port_t`` with its first byte on the wire in bits 47:40, so the address 00-15-4E-12-34-56 is written as ``NODE_ADDR_HI`` = 0x0015 and ``NODE_ADDR_LO`` = 0x4E123456. ``RX_LATENCY``, ``TX_LATENCY`` and ``LINK_DELAY`` are not shadowed. A timestamp or a correction taken five cycles or more after the access phase of the write uses the new value. Port 6 has no time corrections and no ``PORT_STATUS``, and an access to them gets ``pslverr``. After core reset both sets of every port hold the reset values of ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` with epoch 0, and set 0 is active. Offsets 0x030 to 0x03C of every port held the clock identity up to revision 2.0 and are no longer in the table, so an access to them gets ``pslverr``.
 
-The clock identity of a GMII port is the clockIdentity of its active set (``CLOCK_ID_HI`` and ``CLOCK_ID_LO``, byte 0 first on the wire). A value of zero stands for the EUI-64 formed from the node address of the same set: bytes 0 to 2 of the address, 0xFF, 0xFE, then bytes 3 to 5. So 00-15-4E-12-34-56 gives 00-15-4E-FF-FE-12-34-56. The portIdentity of GMII port p is its clock identity with portNumber p + 1, and peer delay uses it on that port. The clock identity of the node is that of port 0. The best-master unit compares it and its dataset with the Announces, the generator writes it into its messages, and the servo ignores the Syncs and Follow_Ups of that identity. IEEE 1588 gives all ports of one clock the same clockIdentity, so software should write the same value to every GMII port. A commit that changes only the clock identity starts no epoch round. What a change does to an exchange in flight is given in the interface specification, section Peer delay.
+The node address of port 0's active set also gives the node's clock identity while ``ACTIVE_CLOCK_ID_HI`` and ``ACTIVE_CLOCK_ID_LO`` are zero (section Clock identity registers), so a commit of port 0 that changes its node address changes that identity too.
 
 ``PORT_STATUS`` shows the reset state of the two GMII clock domains of a port and whether its measured link delay is valid. Each bit is taken at an edge of the port clock and passes a two-flop synchronizer, so it follows the reset input by up to one port clock cycle and two to three core cycles. Both reset bits read zero for two cycles after core reset, whatever the state of the port resets.
 
@@ -1570,7 +1547,62 @@ Generator registers
      - 0x0
      - Follow_Up frames sent
 
-The counters of the servo, best-master and generator blocks are 32 bits, wrap, read zero after core reset, and count the events of every cycle before the access phase of a read. The best-master unit and the generator take the node's clock identity from the active set of port 0 (``ACTIVE_CLOCK_ID_HI`` and ``ACTIVE_CLOCK_ID_LO``, section Port registers) from the cycle after its commit. The generator writes it and the dataset of the ``BMC_*`` registers into its Announces and sourcePortIdentity. A write to a setting applies from the next cycle.
+The counters of the servo, best-master and generator blocks are 32 bits, wrap, read zero after core reset, and count the events of every cycle before the access phase of a read. The generator writes the node's clock identity (section Clock identity registers) and the dataset of the ``BMC_*`` registers into its Announces and sourcePortIdentity. A write to a setting applies from the next cycle.
+
+Clock identity registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: CLOCK
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - CLOCK_ID_HI
+     - 31:0
+     - ID
+     - RW
+     - 0x0
+     - clockIdentity bytes 0 to 3 of the shadow pair, byte 0 in bits 31:24
+   * - 0x004
+     - CLOCK_ID_LO
+     - 31:0
+     - ID
+     - RW
+     - 0x0
+     - clockIdentity bytes 4 to 7 of the shadow pair, byte 7 in bits 7:0
+   * - 0x008
+     - ACTIVE_CLOCK_ID_HI
+     - 31:0
+     - ID
+     - RO
+     - 0x0
+     - ``CLOCK_ID_HI`` of the active pair
+   * - 0x00C
+     - ACTIVE_CLOCK_ID_LO
+     - 31:0
+     - ID
+     - RO
+     - 0x0
+     - ``CLOCK_ID_LO`` of the active pair
+   * - 0x010
+     - CLOCK_COMMIT
+     - 0
+     - COMMIT
+     - W1P
+     - 0x0
+     - copy the shadow pair into the active pair
+
+The node has one clockIdentity, byte 0 first on the wire. Peer delay, the best-master unit, the generator and the servo all use it, and the portIdentity of GMII port p is that identity with portNumber p + 1. Software writes the shadow pair (``CLOCK_ID_HI`` and ``CLOCK_ID_LO``) in any order and at any time, and nothing uses it until a ``CLOCK_COMMIT`` write copies both words into the active pair in the cycle after its setup phase. A read of ``ACTIVE_CLOCK_ID_HI`` or ``ACTIVE_CLOCK_ID_LO`` after that write returns the new value. The four PTP units take the active pair through one register, so they all change to the new identity in the same cycle, two cycles after the setup phase of the ``CLOCK_COMMIT`` write. A commit never waits and never gets ``pslverr``, and it starts no epoch round. Both pairs are zero after core reset.
+
+An active pair of zero stands for the EUI-64 formed from the node address of port 0's active set: bytes 0 to 2 of the address, 0xFF, 0xFE, then bytes 3 to 5. So 00-15-4E-12-34-56 gives 00-15-4E-FF-FE-12-34-56. While the pair is zero, a commit of port 0 that changes its node address changes the clock identity in the same way, two cycles after port 0 copies its set. The node addresses of the other ports never enter the identity.
+
+What a change does to an exchange or a message in flight is given in the interface specification, section Clock identity.
 
 Supervision registers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -10,7 +10,7 @@ The slave ports and the grandmaster come from one of two places:
 
 The choice is made in the top, ahead of the servo, so the servo sees one set of ports and one grandmaster either way. A change of the best master's decision applies to the next record.
 
-The node's own clock identity (``CLOCK_ID`` of port 0, registered in the top) is an input of its own. The servo ignores every Sync and Follow_Up sent under it, also with ``ANY_GM`` set, so the node never disciplines itself to its own Syncs coming back round a ring.
+The node's own clock identity (``clock_id``, the active ``CLOCK`` pair registered in the top) is an input of its own. The servo ignores every Sync and Follow_Up sent under it, also with ``ANY_GM`` set, so the node never disciplines itself to its own Syncs coming back round a ring.
 
 Samples
 -------
