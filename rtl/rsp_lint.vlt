@@ -7,7 +7,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rsp_pkg.sv"
 // The PTP record carries every field any PTP unit takes, and no one build
 // reads them all (the Announce fields and the handle are read by few units).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rsp_ptp_if.sv" -match "*'rec'*"
-
-// Forwarding reads a port's configuration set whole, but the clock identity in it
-// belongs to the PTP units.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fwd/rsp_fwd_rules.sv" -match "*'cfg_in'*"

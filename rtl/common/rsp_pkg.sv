@@ -136,7 +136,6 @@ package rsp_pkg;
     logic               enable;        // port in service
     mode_e              mode;          // mode of the pair (or domain) the port belongs to
     logic [47:0]        node_addr;     // this node's address in the domain
-    logic [63:0]        clock_id;      // clockIdentity, zero for the EUI-64 of node_addr
     logic [EPOCH_W-1:0] epoch;         // set by the register block, not by software
     logic [2:0]         net_id;        // HSR network or PRP network identifier
     logic               lan;           // PRP LAN of the port, 0 is LAN A
@@ -145,10 +144,11 @@ package rsp_pkg;
     logic               ptp_to_host;   // copy PTP frames to the host as well
   } cfg_port_t;
 
-  // Identity of a port's clock: the set's own value, or the EUI-64 of its node address.
-  function automatic logic [63:0] clock_identity(input cfg_port_t set);
-    if (set.clock_id != '0) return set.clock_id;
-    return {set.node_addr[47:24], 16'hFFFE, set.node_addr[23:0]};
+  // Node clock identity: the active register pair, or the EUI-64 of a node address while it is zero.
+  function automatic logic [63:0] clock_identity(input logic [63:0] clock_id,
+                                                 input logic [47:0] node_addr);
+    if (clock_id != '0) return clock_id;
+    return {node_addr[47:24], 16'hFFFE, node_addr[23:0]};
   endfunction
 
   localparam int AGE_W = 16;

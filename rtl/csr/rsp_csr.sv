@@ -60,6 +60,7 @@ module rsp_csr
     input  bmc_evt_t               bmc_evt,
     output ptpgen_cfg_t            gen_cfg,
     input  ptpgen_evt_t            gen_evt,
+    output logic            [63:0] clock_id,
     // PEER DELAY
     output pdelay_cfg_t pdelay_cfg,
     input  pdelay_sts_t pdelay_sts,
@@ -208,7 +209,8 @@ module rsp_csr
       .bmc_gm        (bmc_gm),
       .bmc_evt       (bmc_evt),
       .gen_cfg       (gen_cfg),
-      .gen_evt       (gen_evt)
+      .gen_evt       (gen_evt),
+      .clock_id      (clock_id)
   );
 
   // Each block answers only its own addresses, with zero read data elsewhere.

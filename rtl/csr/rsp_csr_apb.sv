@@ -284,22 +284,6 @@ module rsp_csr_apb
           end
           REG_ACTIVE_ADDR_HI[7:0]: rdata = {16'h0, active_at.node_addr[47:32]};
           REG_ACTIVE_ADDR_LO[7:0]: rdata = active_at.node_addr[31:0];
-          REG_CLOCK_ID_HI[7:0]: begin
-            hit = port < PORT_W'(NUM_GMII);
-            if (hit) rdata = shadow_at.clock_id[63:32];
-          end
-          REG_CLOCK_ID_LO[7:0]: begin
-            hit = port < PORT_W'(NUM_GMII);
-            if (hit) rdata = shadow_at.clock_id[31:0];
-          end
-          REG_ACTIVE_CLOCK_ID_HI[7:0]: begin
-            hit = port < PORT_W'(NUM_GMII);
-            if (hit) rdata = active_at.clock_id[63:32];
-          end
-          REG_ACTIVE_CLOCK_ID_LO[7:0]: begin
-            hit = port < PORT_W'(NUM_GMII);
-            if (hit) rdata = active_at.clock_id[31:0];
-          end
           REG_RX_LATENCY[7:0]: begin
             hit = port < PORT_W'(NUM_GMII);
             if (hit) rdata = tport_at.rx_latency;
@@ -343,8 +327,7 @@ module rsp_csr_apb
   // A shadow write to a port with a pending commit is refused.
   assign refused = pwrite && area == AREA_PORT && pending_at &&
       (offset == REG_PORT_CTRL[7:0] || offset == REG_NODE_ADDR_HI[7:0] ||
-       offset == REG_NODE_ADDR_LO[7:0] || offset == REG_CLOCK_ID_HI[7:0] ||
-       offset == REG_CLOCK_ID_LO[7:0]);
+       offset == REG_NODE_ADDR_LO[7:0]);
 
   // RESPONSE
   always_ff @(posedge clk) begin
@@ -392,9 +375,7 @@ module rsp_csr_apb
 
   assign shadow_we    = write && area == AREA_PORT && offset inside {REG_PORT_CTRL[7:0],
                                                                     REG_NODE_ADDR_HI[7:0],
-                                                                    REG_NODE_ADDR_LO[7:0],
-                                                                    REG_CLOCK_ID_HI[7:0],
-                                                                    REG_CLOCK_ID_LO[7:0]};
+                                                                    REG_NODE_ADDR_LO[7:0]};
   assign shadow_port = port;
   assign shadow_wdata = pwdata;
   assign shadow_wmask = wmask;
@@ -402,8 +383,6 @@ module rsp_csr_apb
     unique case (offset)
       REG_NODE_ADDR_HI[7:0]: shadow_sel = SHADOW_ADDR_HI;
       REG_NODE_ADDR_LO[7:0]: shadow_sel = SHADOW_ADDR_LO;
-      REG_CLOCK_ID_HI[7:0]: shadow_sel = SHADOW_CLOCK_HI;
-      REG_CLOCK_ID_LO[7:0]: shadow_sel = SHADOW_CLOCK_LO;
       default: shadow_sel = SHADOW_CTRL;
     endcase
   end

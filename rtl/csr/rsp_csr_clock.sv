@@ -1,4 +1,4 @@
-// Registers of the servo, the best-master unit and the PTP generator.
+// Registers of the servo, the best-master unit, the PTP generator and the clock identity.
 module rsp_csr_clock
   import rsp_pkg::*;
   import rsp_reg_pkg::*;
@@ -31,7 +31,10 @@ module rsp_csr_clock
 
     // GENERATOR
     output ptpgen_cfg_t gen_cfg,
-    input  ptpgen_evt_t gen_evt
+    input  ptpgen_evt_t gen_evt,
+
+    // CLOCK IDENTITY
+    output logic [63:0] clock_id  // active pair, zero while the node address gives it
 );
 
   localparam int CountW = 32;
@@ -58,11 +61,13 @@ module rsp_csr_clock
   logic       in_servo;
   logic       in_bmc;
   logic       in_gen;
+  logic       in_clock;
   logic [7:0] offset;
 
   assign in_servo = addr[15:8] == BLK_SERVO_BASE[15:8];
   assign in_bmc   = addr[15:8] == BLK_BMC_BASE[15:8];
   assign in_gen   = addr[15:8] == BLK_GEN_BASE[15:8];
+  assign in_clock = addr[15:8] == BLK_CLOCK_BASE[15:8];
   assign offset   = addr[7:0];
 
   // SETTINGS
@@ -92,6 +97,8 @@ module rsp_csr_clock
   logic [31:0] gen_src_lo;
   logic [31:0] gen_announce;
   logic [31:0] gen_time_source;
+  logic [31:0] clock_shadow_hi;
+  logic [31:0] clock_shadow_lo;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,6 +128,8 @@ module rsp_csr_clock
       gen_src_lo          <= REG_GEN_SRC_MAC_LO_RESET;
       gen_announce        <= REG_GEN_ANNOUNCE_RESET;
       gen_time_source     <= REG_GEN_TIME_SOURCE_RESET;
+      clock_shadow_hi     <= REG_CLOCK_ID_HI_RESET;
+      clock_shadow_lo     <= REG_CLOCK_ID_LO_RESET;
     end else if (we && in_servo) begin
       unique case (offset)
         REG_SERVO_CTRL[7:0]: servo_ctrl <= merge(servo_ctrl, REG_SERVO_CTRL_WMASK, wdata, wmask);
@@ -182,7 +191,26 @@ module rsp_csr_clock
         end
         default: ;
       endcase
+    end else if (we && in_clock) begin
+      unique case (offset)
+        REG_CLOCK_ID_HI[7:0]:
+        clock_shadow_hi <= merge(clock_shadow_hi, REG_CLOCK_ID_HI_WMASK, wdata, wmask);
+        REG_CLOCK_ID_LO[7:0]:
+        clock_shadow_lo <= merge(clock_shadow_lo, REG_CLOCK_ID_LO_WMASK, wdata, wmask);
+        default: ;
+      endcase
     end
+  end
+
+  // CLOCK IDENTITY COMMIT
+  logic clock_commit;
+
+  assign clock_commit = we && in_clock && (offset == REG_CLOCK_COMMIT[7:0]) &&
+      wdata[REG_CLOCK_COMMIT_COMMIT_LSB] && wmask[REG_CLOCK_COMMIT_COMMIT_LSB];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clock_id <= {REG_ACTIVE_CLOCK_ID_HI_RESET, REG_ACTIVE_CLOCK_ID_LO_RESET};
+    else if (clock_commit) clock_id <= {clock_shadow_hi, clock_shadow_lo};
   end
 
   // UNIT SETTINGS
@@ -348,6 +376,15 @@ module rsp_csr_clock
         REG_GEN_ANNOUNCE_SENT[7:0]: rdata = count[CNT_ANNOUNCE_SENT];
         REG_GEN_LATE[7:0]: rdata = count[CNT_LATE];
         REG_GEN_FOLLOW_UP_SENT[7:0]: rdata = count[CNT_FOLLOW_UP_SENT];
+        default: hit = 1'b0;
+      endcase
+    end else if (in_clock) begin
+      unique case (offset)
+        REG_CLOCK_ID_HI[7:0]: rdata = clock_shadow_hi;
+        REG_CLOCK_ID_LO[7:0]: rdata = clock_shadow_lo;
+        REG_ACTIVE_CLOCK_ID_HI[7:0]: rdata = clock_id[63:32];
+        REG_ACTIVE_CLOCK_ID_LO[7:0]: rdata = clock_id[31:0];
+        REG_CLOCK_COMMIT[7:0]: ;
         default: hit = 1'b0;
       endcase
     end else begin

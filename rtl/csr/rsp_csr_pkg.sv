@@ -6,12 +6,10 @@ package rsp_csr_pkg;
   localparam int NUM_COUNTERS = 27;  // counters per port
   localparam int COUNTER_W = 32;
 
-  typedef enum logic [2:0] {
-    SHADOW_CTRL     = 3'd0,
-    SHADOW_ADDR_HI  = 3'd1,
-    SHADOW_ADDR_LO  = 3'd2,
-    SHADOW_CLOCK_HI = 3'd3,
-    SHADOW_CLOCK_LO = 3'd4
+  typedef enum logic [1:0] {
+    SHADOW_CTRL    = 2'd0,
+    SHADOW_ADDR_HI = 2'd1,
+    SHADOW_ADDR_LO = 2'd2
   } shadow_reg_e;
 
   // Register write: the writable bits of the register that the byte strobes select.
@@ -52,19 +50,13 @@ package rsp_csr_pkg;
     logic [31:0] ctrl;
     logic [31:0] addr_hi;
     logic [31:0] addr_lo;
-    logic [31:0] clock_hi;
-    logic [31:0] clock_lo;
     cfg_port_t result;
-    ctrl     = ctrl_word(value);
-    addr_hi  = {16'h0, value.node_addr[47:32]};
-    addr_lo  = value.node_addr[31:0];
-    clock_hi = value.clock_id[63:32];
-    clock_lo = value.clock_id[31:0];
+    ctrl    = ctrl_word(value);
+    addr_hi = {16'h0, value.node_addr[47:32]};
+    addr_lo = value.node_addr[31:0];
     unique case (sel)
       SHADOW_CTRL: ctrl = (ctrl & ~wmask) | (wdata & wmask & REG_PORT_CTRL_WMASK);
       SHADOW_ADDR_HI: addr_hi = (addr_hi & ~wmask) | (wdata & wmask & REG_NODE_ADDR_HI_WMASK);
-      SHADOW_CLOCK_HI: clock_hi = (clock_hi & ~wmask) | (wdata & wmask & REG_CLOCK_ID_HI_WMASK);
-      SHADOW_CLOCK_LO: clock_lo = (clock_lo & ~wmask) | (wdata & wmask & REG_CLOCK_ID_LO_WMASK);
       default: addr_lo = (addr_lo & ~wmask) | (wdata & wmask & REG_NODE_ADDR_LO_WMASK);
     endcase
     result              = value;
@@ -76,7 +68,6 @@ package rsp_csr_pkg;
     result.default_prio = ctrl[REG_PORT_CTRL_DEFAULT_PRIO_LSB+:REG_PORT_CTRL_DEFAULT_PRIO_W];
     result.net_id       = ctrl[REG_PORT_CTRL_NET_ID_LSB+:REG_PORT_CTRL_NET_ID_W];
     result.node_addr    = {addr_hi[15:0], addr_lo};
-    result.clock_id     = {clock_hi, clock_lo};
     return result;
   endfunction
 

@@ -20,6 +20,7 @@ module rsp_pdelay
 
     // CONFIGURATION AND STATUS
     input  cfg_port_t                  active     [NUM_GMII],
+    input  logic        [        63:0] clock_id,               // the node's clockIdentity
     input  pdelay_cfg_t                pcfg,
     input  logic        [NUM_GMII-1:0] rx_in_reset,
     output pdelay_sts_t                psts
@@ -208,7 +209,7 @@ module rsp_pdelay
     logic      [         31:0] count_multi;
 
     assign node_addr[p] = active[p].node_addr;
-    assign resp_clock[p] = clock_identity(active[p]);
+    assign resp_clock[p] = clock_id;
     assign req_clock[p] = ex_clock;
     assign ex_id = port_identity(ex_clock, port_t'(p));
     assign enabled = pcfg.enable[p];
@@ -243,7 +244,7 @@ module rsp_pdelay
         if (active[p].enable) begin
           state       <= EX_WAIT;
           seq         <= seq + 1'b1;
-          ex_clock    <= clock_identity(active[p]);
+          ex_clock    <= clock_id;
           req_pend[p] <= 1'b1;
         end else begin
           state       <= EX_IDLE;

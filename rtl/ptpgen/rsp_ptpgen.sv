@@ -123,6 +123,7 @@ module rsp_ptpgen
 
   // FRAME BUILDER
   typedef logic [7:0] frame_t[FrameBytes];
+  logic [63:0] message_clock_id;  // taken when a message starts, kept for its Follow_Ups
 
   function automatic frame_t build(input msg_kind_e kind, input logic two_step,
                                    input logic [15:0] seq, input logic [1:0] group,
@@ -162,7 +163,7 @@ module rsp_ptpgen
     {bytes[20], bytes[21]} = announce ? cfg.announce_flags : 16'h0;
     if ((kind == MSG_SYNC) && two_step) bytes[20] = FlagTwoStep;
     {bytes[34], bytes[35], bytes[36], bytes[37], bytes[38], bytes[39], bytes[40], bytes[41]} =
-        clock_id;
+        message_clock_id;
     {bytes[42], bytes[43]} = {13'h0, 3'(group) + 3'd1};
     {bytes[44], bytes[45]} = seq;
     bytes[46] = control;
@@ -184,7 +185,7 @@ module rsp_ptpgen
       {bytes[64], bytes[65]} = cfg.variance;
       bytes[66] = cfg.priority2;
       {bytes[67], bytes[68], bytes[69], bytes[70], bytes[71], bytes[72], bytes[73], bytes[74]} =
-          clock_id;
+          message_clock_id;
       bytes[77] = cfg.time_source;
     end
     return bytes;
@@ -220,6 +221,7 @@ module rsp_ptpgen
       kind               <= MSG_SYNC;
       two_step           <= 1'b0;
       groups_left        <= '0;
+      message_clock_id   <= '0;
       word_index         <= '0;
       first_taken        <= 1'b0;
       sync_done          <= 1'b0;
@@ -236,10 +238,11 @@ module rsp_ptpgen
       unique case (state)
         GEN_IDLE: begin
           if ((sync_pend && !sync_done) || (announce_pend && !announce_done)) begin
-            kind        <= (sync_pend && !sync_done) ? MSG_SYNC : MSG_ANNOUNCE;
-            two_step    <= cfg.two_step;
-            groups_left <= groups_now;
-            state       <= GEN_LOAD;
+            kind             <= (sync_pend && !sync_done) ? MSG_SYNC : MSG_ANNOUNCE;
+            two_step         <= cfg.two_step;
+            groups_left      <= groups_now;
+            message_clock_id <= clock_id;
+            state            <= GEN_LOAD;
           end
         end
         GEN_LOAD: begin

@@ -138,6 +138,8 @@ module rsp_top
   logic            [         63:0]       bmc_gm;
   logic                                  grandmaster;
   bmc_evt_t                              bmc_evt;
+  logic            [         63:0]       active_clock_id;
+  logic            [         63:0]       node_clock_id;
   ptpgen_cfg_t                           gen_cfg;
   ptpgen_evt_t                           gen_evt;
 
@@ -236,6 +238,13 @@ module rsp_top
     );
   end
 
+  // CLOCK IDENTITY
+  // One register feeds all four PTP units, so a commit reaches them in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) node_clock_id <= '0;
+    else node_clock_id <= clock_identity(active_clock_id, active_set[0].node_addr);
+  end
+
   // PEER DELAY
   // Generator stream 0 carries peer delay frames.
   rsp_pdelay u_pdelay (
@@ -248,20 +257,13 @@ module rsp_top
       .gen_dest   (generated_dest[0]),
       .gen_ts_o   (generated_ts[0]),
       .active     (active_set),
+      .clock_id   (node_clock_id),
       .pcfg       (pdelay_cfg),
       .rx_in_reset(rx_in_reset),
       .psts       (pdelay_sts)
   );
 
   // CLOCK UNITS
-  // The node's clock identity is that of port 0, registered once for the three units.
-  logic [63:0] node_clock_id;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) node_clock_id <= '0;
-    else node_clock_id <= clock_identity(active_set[0]);
-  end
-
   for (genvar port = 0; port < NUM_GMII; port++) begin : g_clock_port
     assign link_delay[port]   = cfg_bus.tport[port].link_delay;
     assign master_ports[port] = (bmc_state[port] == PS_MASTER);
@@ -538,6 +540,7 @@ module rsp_top
       .bmc_evt       (bmc_evt),
       .gen_cfg       (gen_cfg),
       .gen_evt       (gen_evt),
+      .clock_id      (active_clock_id),
       .pdelay_cfg    (pdelay_cfg),
       .pdelay_sts    (pdelay_sts),
       .proxy         (proxy_bus),
