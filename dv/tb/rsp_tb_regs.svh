@@ -17,7 +17,7 @@ localparam bit [15:0] REG_LOCAL_LIMIT = 16'h0030;
 localparam bit [15:0] REG_HOLD_TIME = 16'h0040;
 
 localparam bit [31:0] ID_VALUE = 32'h5253_5048;
-localparam bit [31:0] VERSION_VALUE = 32'h0002_0000;
+localparam bit [31:0] VERSION_VALUE = 32'h0003_0000;
 localparam int STATUS_INIT_DONE = 0;
 localparam int STATUS_COMMIT_PENDING = 1;
 localparam int STATUS_SWEEP_BUSY = 2;
@@ -54,10 +54,7 @@ localparam bit [15:0] REG_RX_LATENCY = 16'h0020;
 localparam bit [15:0] REG_TX_LATENCY = 16'h0024;
 localparam bit [15:0] REG_LINK_DELAY = 16'h0028;
 localparam bit [15:0] REG_PORT_STATUS_OFFSET = 16'h002C;
-localparam bit [15:0] REG_CLOCK_ID_HI = 16'h0030;
-localparam bit [15:0] REG_CLOCK_ID_LO = 16'h0034;
-localparam bit [15:0] REG_ACTIVE_CLOCK_ID_HI = 16'h0038;
-localparam bit [15:0] REG_ACTIVE_CLOCK_ID_LO = 16'h003C;
+localparam bit [15:0] REG_FORMER_CLOCK_ID = 16'h0030;  // up to revision 2.0, 0x030 to 0x03C
 localparam int PORT_STATUS_LINK_DELAY_VALID = 2;
 
 localparam bit [31:0] CTRL_ENABLE = 32'h0001;
@@ -257,6 +254,13 @@ localparam bit [15:0] REG_GEN_SYNC_SENT = 16'h4A24;
 localparam bit [15:0] REG_GEN_ANNOUNCE_SENT = 16'h4A28;
 localparam bit [15:0] REG_GEN_LATE = 16'h4A2C;
 localparam bit [15:0] REG_GEN_FOLLOW_UP_SENT = 16'h4A30;
+
+// CLOCK
+localparam bit [15:0] REG_CLOCK_ID_HI = 16'h4B00;
+localparam bit [15:0] REG_CLOCK_ID_LO = 16'h4B04;
+localparam bit [15:0] REG_ACTIVE_CLOCK_ID_HI = 16'h4B08;
+localparam bit [15:0] REG_ACTIVE_CLOCK_ID_LO = 16'h4B0C;
+localparam bit [15:0] REG_CLOCK_COMMIT = 16'h4B10;
 
 localparam bit [31:0] GEN_ENABLE = 32'h0001;
 localparam bit [31:0] GEN_TWO_STEP = 32'h0002;

@@ -74,6 +74,10 @@ function automatic void register_table(ref reg_desc_t regs[$]);
   add_reg(regs, REG_PD_FILTER, 32'h3, 32'h7);
   add_reg(regs, REG_PD_LOST_LIMIT, 32'h3, 32'hFF);
   add_reg(regs, REG_PD_VALID, 0, 0, 1'b1);
+  add_reg(regs, REG_CLOCK_ID_HI, 0, '1);
+  add_reg(regs, REG_CLOCK_ID_LO, 0, '1);
+  add_reg(regs, REG_ACTIVE_CLOCK_ID_HI, 0, 0, 1'b1);
+  add_reg(regs, REG_ACTIVE_CLOCK_ID_LO, 0, 0, 1'b1);
   add_reg(regs, REG_SUP_CTRL, 0, 32'h3);
   add_reg(regs, REG_SUP_INTERVAL, 32'd2_000_000, 32'hFF_FFFF);
   add_reg(regs, REG_SUP_DST, 0, 32'hFF);
@@ -111,6 +115,9 @@ function automatic void error_addresses(ref bit [15:0] list[$]);
       16'h11A8,
       16'h11AC,
       16'h11C0,
+      16'h1030,
+      16'h1038,
+      16'h117C,
       16'h003C,
       16'h206C,
       16'h207C,
@@ -120,6 +127,8 @@ function automatic void error_addresses(ref bit [15:0] list[$]);
       16'h4014,
       16'h40FC,
       16'h4904,
+      16'h4B14,
+      16'h4BFC,
       16'h41C0,
       16'h4200,
       16'h4FFC,
@@ -146,7 +155,7 @@ task automatic test_apb_regs();
   longint               last_busy;
   longint               first_done;
   counters_t            counters;
-  bit            [15:0] actions[4];
+  bit            [15:0] actions[5];
 
   register_table(regs);
   error_addresses(bad);
@@ -263,7 +272,7 @@ task automatic test_apb_regs();
   rsp_tb_env::check(sw.vif.irq === 1'b0, "irq still high after its status bit was cleared");
 
   // Action registers read zero
-  actions = '{REG_TIME_SNAP, REG_TIME_SET, REG_TIME_SLEW, REG_PROXY_CTRL};
+  actions = '{REG_TIME_SNAP, REG_TIME_SET, REG_TIME_SLEW, REG_PROXY_CTRL, REG_CLOCK_COMMIT};
   foreach (actions[i]) begin
     apb.read_ok(actions[i], value);
     rsp_tb_env::check(value == 0, $sformatf("W1P register 0x%04x reads 0x%08x", actions[i], value));

@@ -62,12 +62,9 @@ endfunction
 task automatic bmc_configure(int node, bit [5:0] ports, rsp_model_pkg::model_gen_t gen,
                              int sync_cycles = 4_000, int announce_cycles = 8_000,
                              int bucket_ticks = 2);
-  bmc_write(node, port_reg(0, REG_CLOCK_ID_HI), gen.clock_id[63:32]);
-  bmc_write(node, port_reg(0, REG_CLOCK_ID_LO), gen.clock_id[31:0]);
-  if (!bmc_apb_key.exists(node)) bmc_apb_key[node] = new(1);
-  bmc_apb_key[node].get(1);
-  commit_ports(node, 7'h01);
-  bmc_apb_key[node].put(1);
+  bmc_write(node, REG_CLOCK_ID_HI, gen.clock_id[63:32]);
+  bmc_write(node, REG_CLOCK_ID_LO, gen.clock_id[31:0]);
+  bmc_write(node, REG_CLOCK_COMMIT, 32'h1);
   bmc_write(node, REG_BMC_DATASET, {
             gen.dataset.priority2,
             gen.dataset.clock_accuracy,

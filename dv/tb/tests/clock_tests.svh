@@ -306,9 +306,9 @@ task automatic oc_failover_run(int held, int following);
 
   // Ticks of 1 us. Announces every 50 us from each grandmaster, qualified by two within 200
   // ticks and timed out after three missed; the buckets let both grandmasters through.
-  apb.write_ok(port_reg(0, REG_CLOCK_ID_HI), rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC) >> 32);
-  apb.write_ok(port_reg(0, REG_CLOCK_ID_LO), 32'(rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC)));
-  commit_ports(0, 7'h01);
+  apb.write_ok(REG_CLOCK_ID_HI, rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC) >> 32);
+  apb.write_ok(REG_CLOCK_ID_LO, 32'(rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC)));
+  apb.write_ok(REG_CLOCK_COMMIT, 32'h1);
   apb.write_ok(REG_BMC_TICK, 32'd399);
   apb.write_ok(REG_BMC_QUAL, 32'd200);
   apb.write_ok(REG_BMC_TIMEOUT, 32'd150);

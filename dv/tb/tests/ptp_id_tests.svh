@@ -4,23 +4,42 @@ localparam bit [63:0] PTP_ID_A = 64'h0011_2233_4455_6677;
 localparam bit [63:0] PTP_ID_B = 64'h8899_AABB_CCDD_EEF0;
 localparam int PTP_ID_INTERVAL_US = 20;
 
-// Shadow clock identity of the ports in `ports`, for the caller's commit
-task automatic ptp_write_clock_id(int node, bit [5:0] ports, bit [63:0] id);
-  for (int port = 0; port < NUM_GMII; port++) begin
-    if (!ports[port]) continue;
-    bmc_write(node, port_reg(port, REG_CLOCK_ID_HI), id[63:32]);
-    bmc_write(node, port_reg(port, REG_CLOCK_ID_LO), id[31:0]);
-  end
+// Clock identity of the node, written to the shadow pair and made active by CLOCK_COMMIT
+task automatic ptp_commit_clock_id(int node, bit [63:0] id);
+  bmc_write(node, REG_CLOCK_ID_HI, id[63:32]);
+  bmc_write(node, REG_CLOCK_ID_LO, id[31:0]);
+  bmc_write(node, REG_CLOCK_COMMIT, 32'h1);
 endtask
 
-task automatic ptp_check_active_id(int node, int port, bit [63:0] id);
+task automatic ptp_check_active_id(int node, bit [63:0] id);
   bit [31:0] high;
   bit [31:0] low;
-  bmc_read(node, port_reg(port, REG_ACTIVE_CLOCK_ID_HI), high);
-  bmc_read(node, port_reg(port, REG_ACTIVE_CLOCK_ID_LO), low);
+  bmc_read(node, REG_ACTIVE_CLOCK_ID_HI, high);
+  bmc_read(node, REG_ACTIVE_CLOCK_ID_LO, low);
   rsp_tb_env::check({high, low} == id, $sformatf(
-                    "n%0d p%0d: ACTIVE_CLOCK_ID %016h, expected %016h", node, port, {high, low}, id
-                    ));
+                    "n%0d: ACTIVE_CLOCK_ID %016h, expected %016h", node, {high, low}, id));
+endtask
+
+// Wait until every GMII port of node 0 has sent a Pdelay_Req after `since`, so every port has
+// an exchange in flight
+task automatic ptp_wait_requests(realtime since);
+  bit seen[NUM_GMII];
+  int found = 0;
+  while (found < NUM_GMII) begin
+    #50ns;
+    for (int port = 0; port < NUM_GMII; port++) begin
+      rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+      if (seen[port]) continue;
+      foreach (phy.received[i]) begin
+        rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+            phy.received[i]
+        );
+        if (frame.sfd_time > since && frame.is_ptp() && frame.ptp_msg() == PTP_PDELAY_REQ)
+          seen[port] = 1'b1;
+      end
+      if (seen[port]) found++;
+    end
+  end
 endtask
 
 // Peer delay frames of this node on one port that started between `from` and `up_to` carry
@@ -44,20 +63,22 @@ function automatic int ptp_check_pd_source(int node, int port, realtime from, re
 endfunction
 
 // PTP_CLOCK_ID
-// Ports 0 to 4 get clock identity A and port 5 keeps zero, which stands for the EUI-64 of its node
-// address. Peer delay runs with a peer on every port. A commit then gives ports 0 and 1 identity
-// B while their exchanges are in flight, which must cost neither exchange. With B on every port
-// the node becomes grandmaster, and its Announces and Syncs carry B. The servo then takes no
-// Sync whose clockIdentity is its own, even with ANY_GM.
+// The node starts with a zero clock identity, which stands for the EUI-64 of port 0's node
+// address, and runs peer delay with a peer on every port. The former per-port registers must
+// answer with PSLVERR, and a shadow write must change nothing until CLOCK_COMMIT. Identity A and
+// then identity B are committed while every port has an exchange in flight, which must cost no
+// exchange, and every peer delay frame of every port carries the identity of its time with its
+// own portNumber. With B the node becomes grandmaster, and its Announces and Syncs carry B. The
+// servo then takes no Sync whose clockIdentity is its own, even with ANY_GM.
 task automatic test_ptp_clock_id();
   localparam int Shift = 2;
+  localparam realtime Settle = 2us;  // frames already on their way out at a commit
   realtime cable[NUM_GMII];
   pd_counts_t start_counts[NUM_GMII];
   pd_counts_t end_counts[NUM_GMII];
-  rsp_gmii_phy phy0 = rsp_tb_env::phy(0, 0);
-  realtime changed_from;
-  realtime changed_at;
-  int sent_before;
+  realtime window_from[3];
+  realtime window_until[3];
+  bit [63:0] window_id[3];
   rsp_model_pkg::model_gen_t gen;
   int from[NUM_GMII];
   int ids[NUM_GMII][2][4][$];
@@ -68,15 +89,30 @@ task automatic test_ptp_clock_id();
 
   ring_start(1);
   pd_configure(0, PTP_ID_INTERVAL_US, Shift, 3);
-  begin
-    bit error;
-    rsp_tb_env::apb(0).write(port_reg(NUM_GMII, REG_CLOCK_ID_HI), 32'h1234_5678, error);
-    rsp_tb_env::check(error, "the host port took a clock identity without PSLVERR");
+
+  // FORMER PER-PORT ADDRESSES
+  for (int port = 0; port <= NUM_GMII; port++) begin
+    for (int offset = 0; offset < 16; offset += 4) begin
+      bit error;
+      bit [31:0] value;
+      bit [15:0] addr = port_reg(port, REG_FORMER_CLOCK_ID + 16'(offset));
+      rsp_tb_env::apb(0).write(addr, 32'h1234_5678, error);
+      rsp_tb_env::check(error, $sformatf("write of former clock identity 0x%04x without PSLVERR",
+                                         addr));
+      rsp_tb_env::apb(0).read(addr, value, error);
+      rsp_tb_env::check(error && value == 0, $sformatf(
+                        "read of former clock identity 0x%04x: err %0d data 0x%08x", addr, error,
+                        value));
+    end
   end
-  ptp_write_clock_id(0, 6'h1F, PTP_ID_A);
-  commit_ports(0, 7'h3F);
-  for (int port = 0; port < NUM_GMII; port++)
-    ptp_check_active_id(0, port, port < 5 ? PTP_ID_A : 64'h0);
+
+  // SHADOW PAIR WITHOUT A COMMIT
+  bmc_write(0, REG_CLOCK_ID_HI, PTP_ID_A[63:32]);
+  bmc_write(0, REG_CLOCK_ID_LO, PTP_ID_A[31:0]);
+  bmc_read(0, REG_CLOCK_ID_HI, word);
+  rsp_tb_env::check(word == PTP_ID_A[63:32], $sformatf("CLOCK_ID_HI reads 0x%08h", word));
+  ptp_check_active_id(0, 64'h0);
+
   for (int port = 0; port < NUM_GMII; port++) begin
     rsp_model_pkg::rsp_ptp_peer peer = new(0, port, PD_PEER_BASE + 48'(port));
     cable[port] = real'(20 + 10 * port) * 1ns;
@@ -90,46 +126,39 @@ task automatic test_ptp_clock_id();
     pd_read_counts(0, port, start_counts[port]);
   end
   rsp_tb_env::apb(0).write_ok(REG_PD_CTRL, 32'h3F);
-  #(6 * PTP_ID_INTERVAL_US * 1us);
-
-  // IDENTITY B ON PORTS 0 AND 1, WITH THEIR EXCHANGES IN FLIGHT
-  sent_before = phy0.received.size();
-  while (1) begin
-    bit request = 1'b0;
-    for (int i = sent_before; i < phy0.received.size(); i++) begin
-      rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
-          phy0.received[i]
-      );
-      request |= frame.is_ptp() && frame.ptp_msg() == PTP_PDELAY_REQ;
-    end
-    if (request) break;
-    #50ns;
-  end
-  changed_from = $realtime;
-  ptp_write_clock_id(0, 6'h03, PTP_ID_B);
-  commit_ports(0, 7'h03);
-  changed_at = $realtime;
-  rsp_tb_env::note($sformatf("identity B committed %0.0f ns after the request left port 0",
-                             (changed_at - changed_from) / 1ns));
-  ptp_check_active_id(0, 0, PTP_ID_B);
-  ptp_check_active_id(0, 1, PTP_ID_B);
-  ptp_check_active_id(0, 2, PTP_ID_A);
   #(4 * PTP_ID_INTERVAL_US * 1us);
+
+  // A AND THEN B, WITH AN EXCHANGE IN FLIGHT ON EVERY PORT
+  window_from[0] = 0;
+  window_id = '{fallback, PTP_ID_A, PTP_ID_B};
+  for (int change = 1; change < 3; change++) begin
+    ptp_wait_requests($realtime);
+    window_until[change-1] = $realtime;
+    ptp_commit_clock_id(0, window_id[change]);
+    window_from[change] = $realtime + Settle;
+    rsp_tb_env::note($sformatf("identity %0d committed with a request out on every port", change));
+    ptp_check_active_id(0, window_id[change]);
+    #(4 * PTP_ID_INTERVAL_US * 1us);
+  end
   for (int port = 0; port < NUM_GMII; port++) pd_peers[port].request_every = 0;
   pd_wind_down(0);
   #(3 * PTP_ID_INTERVAL_US * 1us);
+  window_until[2] = 1s;
+  for (int port = 0; port < NUM_GMII; port++) begin
+    bit valid;
+    pd_valid(0, port, valid);
+    rsp_tb_env::check(valid, $sformatf("n0 p%0d: link delay not valid", port));
+  end
   rsp_tb_env::apb(0).write_ok(REG_PD_CTRL, 32'h0);
 
   for (int port = 0; port < NUM_GMII; port++) begin
-    bit [63:0] first = port < 5 ? PTP_ID_A : fallback;
-    bit [63:0] later = port < 2 ? PTP_ID_B : first;
-    int early = ptp_check_pd_source(0, port, 0, changed_from, {first, 16'(port + 1)},
-                                    "before the commit");
-    int late = ptp_check_pd_source(0, port, changed_at, 1s, {later, 16'(port + 1)},
-                                   "after the commit");
-    rsp_tb_env::check(early >= 5 && late >= 3, $sformatf(
-                      "n0 p%0d: %0d peer delay frames before the commit and %0d after, too few",
-                      port, early, late));
+    for (int k = 0; k < 3; k++) begin
+      int count = ptp_check_pd_source(0, port, window_from[k], window_until[k],
+                                      {window_id[k], 16'(port + 1)}, $sformatf("identity %0d", k));
+      rsp_tb_env::check(count >= 3, $sformatf(
+                        "n0 p%0d: %0d peer delay frames under identity %0d, too few", port, count,
+                        k));
+    end
     pd_read_counts(0, port, end_counts[port]);
     rsp_tb_env::check(end_counts[port].missed == start_counts[port].missed, $sformatf(
                       "n0 p%0d: PD_RESP_MISSED moved by %0d, every exchange was answered", port,
@@ -139,24 +168,7 @@ task automatic test_ptp_clock_id();
                       pd_peers[port].answered, pd_peers[port].requests_seen));
   end
 
-  // Byte for byte on the ports whose identity stayed, which the commit touched only on ports 0 and 1
-  begin
-    bit used_seq[int];
-    for (int port = 2; port < NUM_GMII; port++) begin
-      int requests;
-      int responses;
-      int answered_own;
-      pd_check_frames(0, port, port < NUM_RING, requests, responses, answered_own, used_seq, 0, 1s,
-                      port < 5 ? PTP_ID_A : 64'h0);
-      rsp_tb_env::check(answered_own == requests && requests > 0, $sformatf(
-                        "n0 p%0d: %0d of %0d requests answered to identity %s", port, answered_own,
-                        requests, port < 5 ? "A" : "of the node address"));
-    end
-  end
-
   // THE NODE AS GRANDMASTER WITH IDENTITY B
-  ptp_write_clock_id(0, 6'h3C, PTP_ID_B);
-  commit_ports(0, 7'h3F);
   gen = bmc_gen_settings(0, 8'd90);
   gen.clock_id = PTP_ID_B;
   gen.dataset.gm_identity = PTP_ID_B;
@@ -165,6 +177,14 @@ task automatic test_ptp_clock_id();
   bmc_read(0, REG_BMC_STATE, word);
   rsp_tb_env::check(word == ((32'h1 << BMC_GRANDMASTER) | 32'o222222), $sformatf(
                     "BMC_STATE 0x%08h with no Announce heard, every port MASTER expected", word));
+  begin
+    bit [31:0] high;
+    bit [31:0] low;
+    bmc_read(0, REG_BMC_GM_HI, high);
+    bmc_read(0, REG_BMC_GM_LO, low);
+    rsp_tb_env::check({high, low} == PTP_ID_B, $sformatf(
+                      "BMC_GM %016h as grandmaster, identity B expected", {high, low}));
+  end
   for (int port = 0; port < NUM_GMII; port++) from[port] = rsp_tb_env::phy(0, port).received.size();
   #60us;
   for (int port = 0; port < NUM_GMII; port++) begin

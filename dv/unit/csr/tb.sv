@@ -59,6 +59,7 @@ module tb;
   bmc_evt_t           bmc_evt = '0;
   ptpgen_cfg_t        gen_cfg;
   ptpgen_evt_t        gen_evt = '0;
+  logic        [63:0] clock_id;
 
   // Supervision generator side, driven by the test
   sup_cfg_t           sup_cfg;
@@ -130,6 +131,7 @@ module tb;
       .bmc_evt       (bmc_evt),
       .gen_cfg       (gen_cfg),
       .gen_evt       (gen_evt),
+      .clock_id      (clock_id),
       .step_evt   (step_evt),
       .sup_cfg       (sup_cfg),
       .sup_evt       (sup_evt),
@@ -363,8 +365,11 @@ module tb;
     expect_error(0, port_reg(6, REG_RX_LATENCY), "host port latency");
     expect_error(1, port_reg(6, REG_LINK_DELAY), "host port link delay write");
     expect_error(0, port_reg(6, REG_PORT_STATUS), "host port status");
-    expect_error(0, port_reg(6, REG_CLOCK_ID_HI), "host port clock identity");
-    expect_error(1, port_reg(6, REG_CLOCK_ID_LO), "host port clock identity write");
+    expect_error(0, port_reg(0, 16'h0030), "former CLOCK_ID_HI of port 0");
+    expect_error(1, port_reg(5, 16'h0034), "former CLOCK_ID_LO write of port 5");
+    expect_error(0, port_reg(3, 16'h003C), "former ACTIVE_CLOCK_ID_LO of port 3");
+    expect_error(1, port_reg(6, 16'h0030), "host port clock identity write");
+    expect_error(0, BLK_CLOCK_BASE + 16'h0014, "past the clock identity block");
     expect_error(0, port_reg(7, REG_PORT_CTRL), "port 7");
     expect_error(0, port_reg(2, 16'h000C), "hole in port block");
     expect_error(0, cnt_reg(0, 27), "counter index 27");
@@ -876,6 +881,54 @@ module tb;
 
   // Servo, best-master and generator registers: reset values from the register table,
   // writable fields, the settings the units see, status and counters.
+  // Shadow writes stay off clock_id until CLOCK_COMMIT, which moves both words in the cycle
+  // after its setup phase
+  task automatic test_clock_id();
+    bit err;
+    logic [63:0] seen;
+    check(clock_id == 64'h0, "clock identity zero after reset");
+    expect_read(BLK_CLOCK_BASE + REG_ACTIVE_CLOCK_ID_HI, 32'h0, "ACTIVE_CLOCK_ID_HI reset");
+    expect_read(BLK_CLOCK_BASE + REG_CLOCK_ID_LO, 32'h0, "CLOCK_ID_LO reset");
+    wr(BLK_CLOCK_BASE + REG_CLOCK_ID_HI, 32'hAABB_CCDD, err);
+    wr(BLK_CLOCK_BASE + REG_CLOCK_ID_LO, 32'h1122_3344, err);
+    expect_read(BLK_CLOCK_BASE + REG_CLOCK_ID_HI, 32'hAABB_CCDD, "CLOCK_ID_HI shadow");
+    expect_read(BLK_CLOCK_BASE + REG_ACTIVE_CLOCK_ID_LO, 32'h0, "ACTIVE_CLOCK_ID_LO before commit");
+    check(clock_id == 64'h0, "clock identity moved by a shadow write");
+
+    // The commit, followed cycle by cycle
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = BLK_CLOCK_BASE + REG_CLOCK_COMMIT;
+    pwdata  = 32'h1;
+    pstrb   = 4'hF;
+    seen    = clock_id;
+    check(seen == 64'h0, "clock identity changed before the commit's setup edge");
+    @(negedge clk);
+    penable = 1'b1;
+    seen    = clock_id;
+    check(seen == 64'hAABB_CCDD_1122_3344, $sformatf(
+          "clock identity %016h in the access cycle of CLOCK_COMMIT", seen));
+    check(pready && !pslverr, "CLOCK_COMMIT completes without error in one access cycle");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_read(BLK_CLOCK_BASE + REG_ACTIVE_CLOCK_ID_HI, 32'hAABB_CCDD, "ACTIVE_CLOCK_ID_HI");
+    expect_read(BLK_CLOCK_BASE + REG_ACTIVE_CLOCK_ID_LO, 32'h1122_3344, "ACTIVE_CLOCK_ID_LO");
+    expect_read(BLK_CLOCK_BASE + REG_CLOCK_COMMIT, 32'h0, "CLOCK_COMMIT reads zero");
+
+    // Strobes on the shadow pair, a commit without bit 0, read-only active words
+    wr(BLK_CLOCK_BASE + REG_CLOCK_ID_LO, 32'h5566_7788, err, 4'b0010);
+    expect_read(BLK_CLOCK_BASE + REG_CLOCK_ID_LO, 32'h1122_7744, "CLOCK_ID_LO byte strobe");
+    wr(BLK_CLOCK_BASE + REG_CLOCK_COMMIT, 32'hFFFF_FFFE, err);
+    check(clock_id == 64'hAABB_CCDD_1122_3344, "a commit write without bit 0 moved the identity");
+    wr(BLK_CLOCK_BASE + REG_ACTIVE_CLOCK_ID_HI, 32'h0, err);
+    check(!err && clock_id == 64'hAABB_CCDD_1122_3344, "write to ACTIVE_CLOCK_ID_HI took effect");
+    wr(BLK_CLOCK_BASE + REG_CLOCK_COMMIT, 32'h1, err, 4'b0001);
+    check(!err && clock_id == 64'hAABB_CCDD_1122_7744, "second commit");
+  endtask
+
   task automatic test_clock();
     bit err;
     logic [31:0] data;
@@ -904,11 +957,10 @@ module tb;
     wr(BLK_SERVO_BASE + REG_SERVO_GM_HI, 32'h0011_2233, err);
     wr(BLK_SERVO_BASE + REG_SERVO_GM_LO, 32'h4455_6677, err, 4'b0001);
     check(servo_cfg.gm == 64'h0011_2233_0000_0077, "servo grandmaster, byte strobes");
-    wr(port_reg(0, REG_CLOCK_ID_HI), 32'hAABB_CCDD, err);
     wr(BLK_BMC_BASE + REG_BMC_BUCKET, 32'hFFFF_FFFF, err);
     expect_read(BLK_BMC_BASE + REG_BMC_BUCKET, 32'hFFFF_00FF, "BMC_BUCKET all ones");
-    expect_read(port_reg(0, REG_CLOCK_ID_HI), 32'hAABB_CCDD, "clock identity in the shadow set");
     expect_error(0, BLK_BMC_BASE + 16'h0004, "former BMC_CLOCK_ID_HI");
+    test_clock_id();
     wr(BLK_GEN_BASE + REG_GEN_CTRL, 32'h0201_00F1, err);
     check(gen_cfg.enable && gen_cfg.transport_specific == 4'hF && gen_cfg.announce_log_interval == 8'h01
           && gen_cfg.domain == 8'h02 && !gen_cfg.two_step, "generator control");

@@ -18,7 +18,7 @@ module tb;
     EX_TWO_STEP,
     EX_T1_LATE,     // t1 reported after the response
     EX_DUPLICATE,   // a second response, from another responder, follows the first
-    EX_ID_CHANGE,   // the port's clock identity is committed anew during the exchange
+    EX_ID_CHANGE,   // the node's clock identity changes during the exchange
     EX_FU_OTHER,    // a follow-up from another responder comes first
     EX_EDGE,        // sample at the ends of its range
     EX_NO_RESP,
@@ -80,6 +80,7 @@ module tb;
   logic        [ NUM_GMII-1:0] t1_valid = '0;
   logic        [ NUM_GMII-1:0][47:0] t1_value = '0;
   cfg_port_t                   active     [NUM_GMII];
+  logic        [         63:0] clock_id;
   pdelay_cfg_t                 pcfg;
   logic        [ NUM_GMII-1:0] rx_in_reset = '0;
   pdelay_sts_t                 psts;
@@ -110,6 +111,7 @@ module tb;
       .gen_dest   (gen_dest),
       .gen_ts_o   (gen_ts),
       .active     (active),
+      .clock_id   (clock_id),
       .pcfg       (pcfg),
       .rx_in_reset(rx_in_reset),
       .psts       (psts)
@@ -161,11 +163,11 @@ module tb;
     return f;
   endfunction
 
-  // Clock identity of a port's set: its own value, or the EUI-64 of its address when zero.
-  function automatic logic [63:0] clock_of(input cfg_port_t set);
-    if (set.clock_id != '0) return set.clock_id;
-    return {set.node_addr[47:24], 16'hFFFE, set.node_addr[23:0]};
-  endfunction
+  // Identity a request must carry: the node's identity at the tick that started its exchange.
+  // The tick is taken from the unit, whose request times are checked on their own.
+  logic [63:0] tick_clock;
+
+  always @(posedge clk) if (u_dut.tick) tick_clock = clock_id;
 
   function automatic logic [79:0] identity(input logic [63:0] clock, input int port);
     return {clock, 16'(port + 1)};
@@ -588,7 +590,7 @@ module tb;
         check(active[frame_port].enable && pcfg.enable[frame_port],
               $sformatf("request on port %0d only when enabled", frame_port));
         check(!frame_ts_valid, "no supplied time with a request");
-        ex_clock[frame_port] = clock_of(active[frame_port]);
+        ex_clock[frame_port] = tick_clock;
         want = expected_frame(0, frame_port, active[frame_port].node_addr, ex_clock[frame_port],
                               m_seq[frame_port], 8'h00, 64'h0, 80'h0);
         check(frame_bytes == want, $sformatf("Pdelay_Req bytes on port %0d, seq %0d", frame_port,
@@ -609,8 +611,8 @@ module tb;
         if (answers[frame_port].size() == 0) return;
         a = answers[frame_port].pop_front();
         answer_wait[frame_port] = 0;
-        want = expected_frame(1, frame_port, active[frame_port].node_addr,
-                              clock_of(active[frame_port]), a.seq, a.domain, a.corr, a.req_id);
+        want = expected_frame(1, frame_port, active[frame_port].node_addr, clock_id, a.seq,
+                              a.domain, a.corr, a.req_id);
         check(frame_bytes == want, $sformatf("Pdelay_Resp bytes on port %0d", frame_port));
         check(frame_ts_valid && frame_ts_res[47:0] == a.t2,
               $sformatf("Pdelay_Resp carries the request's receive time, port %0d", frame_port));
@@ -664,11 +666,11 @@ module tb;
           rec_data[p] = rec_q[p][0].rec;
         end
       end
-      // A commit of a new clock identity, never while a frame is being built, because the
-      // expected bytes are formed from the set at the frame's end.
+      // A new clock identity, never while a frame is being built, because the expected bytes
+      // of a response are formed at the frame's end.
       for (int p = 0; p < NUM_GMII; p++) begin
         if (id_change_due[p] >= 0 && id_change_due[p] <= cycle && !gen.valid) begin
-          active[p].clock_id = ($urandom_range(3) == 0) ? 64'h0 : {$urandom, $urandom};
+          clock_id = {$urandom, $urandom};
           id_change_due[p] = -1;
           id_changes++;
         end
@@ -701,6 +703,8 @@ module tb;
 
   // TEST
   initial begin
+    clock_id = {$urandom, $urandom};
+    tick_clock = clock_id;
     for (int p = 0; p < NUM_GMII; p++) begin
       active[p] = '0;
       active[p].enable = 1'b1;

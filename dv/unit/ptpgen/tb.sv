@@ -7,6 +7,7 @@ module tb;
   localparam int SyncPeriod = 1000;
   localparam int AnnouncePeriod = 3000;
   localparam logic [63:0] ClockId = 64'h0200_5EFF_FE10_2030;
+  localparam int IdChanges = 30;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,12 +20,13 @@ module tb;
   logic        [NUM_GMII-1:0] master;
   logic        [         3:0] gen_dest;
   ptpgen_evt_t                evt;
+  logic        [        63:0] clock_id = ClockId;
 
   rsp_ptpgen u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .cfg     (cfg),
-      .clock_id(ClockId),
+      .clock_id(clock_id),
       .master  (master),
       .time_i  (time_bus),
       .gen_o   (gen),
@@ -74,12 +76,18 @@ module tb;
   bit two_step_now = 1'b0;  // accepted modes of a Sync, as for the groups in run()
   bit two_step_before = 1'b0;
   bit mode_of_seq[int];
+  logic [63:0] clock_before = ClockId;  // accepted identities of a message, like the modes
+  logic [63:0] id_of_sync[int];
+  logic [63:0] id_of_announce[int];
+  logic [63:0] last_sync_id = ClockId;
+  int straddled = 0;  // Follow_Ups taken after the identity of their Sync had changed
 
   // The Sync whose Follow_Up must come next, if any
   bit owed = 1'b0;
   int owed_seq;
   int owed_group;
   logic [79:0] owed_origin;
+  logic [63:0] owed_id;
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
@@ -103,7 +111,7 @@ module tb;
   // The frame the layout of the specification gives. The origin is the originTimestamp of a Sync
   // or Announce and the preciseOriginTimestamp of a Follow_Up.
   function automatic bytes_t expected(kind_e kind, bit two_step, int seq, int group,
-                                      logic [79:0] origin);
+                                      logic [79:0] origin, logic [63:0] id);
     bytes_t frame;
     bit announce;
     int length;
@@ -123,7 +131,7 @@ module tb;
     frame[18] = cfg.domain;
     if (announce) put(frame, 20, 80'(cfg.announce_flags), 2);
     else if (kind == KIND_SYNC && two_step) put(frame, 20, 80'h0200, 2);
-    put(frame, 34, 80'(ClockId), 8);
+    put(frame, 34, 80'(id), 8);
     put(frame, 42, 80'(group + 1), 2);
     put(frame, 44, 80'(seq), 2);
     case (kind)
@@ -140,7 +148,7 @@ module tb;
       frame[63] = cfg.clock_accuracy;
       put(frame, 64, 80'(cfg.variance), 2);
       frame[66] = cfg.priority2;
-      put(frame, 67, 80'(ClockId), 8);
+      put(frame, 67, 80'(id), 8);
       frame[77] = cfg.time_source;
     end
     return frame;
@@ -195,6 +203,7 @@ module tb;
     int group;
     bytes_t want;
     logic [79:0] origin;
+    logic [63:0] id;
     frames++;
     case (got.size() > 14 ? got[14][3:0] : 4'hF)
       4'h0: kind = KIND_SYNC;
@@ -208,6 +217,10 @@ module tb;
     announce = kind == KIND_ANNOUNCE;
     seq = got.size() > 45 ? {got[44], got[45]} : -1;
     group = dest_group(got_dest);
+    id = got.size() > 41 ? {got[34], got[35], got[36], got[37], got[38], got[39], got[40], got[41]}
+        : '0;
+    check(id == clock_id || id == clock_before, $sformatf(
+          "clockIdentity %016h, the input is %016h and was %016h", id, clock_id, clock_before));
     check(group >= 0, $sformatf("destination %0d names a group", got_dest));
     check(group_master(group, master_seen), $sformatf("group %0d has a MASTER port", group));
 
@@ -220,6 +233,9 @@ module tb;
             "frame after the two-step Sync seq %0d group %0d is type %0d seq %0d group %0d",
             owed_seq, owed_group, kind, seq, group));
       origin = owed_origin;
+      check(id == owed_id, $sformatf("Follow_Up seq %0d carries %016h, its Sync %016h", seq, id,
+                                     owed_id));
+      if (owed_id != clock_id) straddled++;
       owed = 1'b0;
     end else begin
       check(kind != KIND_FOLLOW_UP, $sformatf("Follow_Up seq %0d group %0d after no Sync", seq,
@@ -234,8 +250,14 @@ module tb;
               "copies of Sync seq %0d differ in twoStep", seq));
       end
       mode_of_seq[seq] = two_step;
+      if (id_of_sync.exists(seq)) begin
+        check(id_of_sync[seq] == id, $sformatf("copies of Sync seq %0d differ in identity", seq));
+      end
+      id_of_sync[seq] = id;
+      last_sync_id = id;
       if (two_step) begin
         owed = 1'b1;
+        owed_id = id;
         owed_seq = seq;
         owed_group = group;
         owed_origin = got_origin;
@@ -243,7 +265,14 @@ module tb;
       end
     end
 
-    want = expected(kind, two_step, seq, group, origin);
+    if (announce) begin
+      if (id_of_announce.exists(seq)) begin
+        check(id_of_announce[seq] == id, $sformatf(
+              "copies of Announce seq %0d differ in identity", seq));
+      end
+      id_of_announce[seq] = id;
+    end
+    want = expected(kind, two_step, seq, group, origin, id);
     check(got == want, $sformatf("%s seq %0d group %0d bytes\n got  %p\n want %p", kind.name(),
                                  seq, group, got, want));
     if (kind == KIND_FOLLOW_UP) begin
@@ -381,6 +410,30 @@ module tb;
     end
     quiet();
 
+    // New identities a few cycles into a message, so that some fall between a two-step Sync
+    // and its Follow_Up. Every frame of one message must keep the identity it started with.
+    cfg.sync_period = SyncPeriod;
+    cfg.announce_period = AnnouncePeriod;
+    set_mode(1'b1);
+    set_mode(1'b1);
+    ready_percent = 70;
+    master_seen = 6'b11_1111;
+    master = 6'b11_1111;
+    cfg.enable = 1'b1;
+    for (int change = 0; change < IdChanges; change++) begin
+      do @(negedge clk); while (!(gen.valid && gen.word.sof));
+      repeat ($urandom_range(1, 60)) @(negedge clk);
+      clock_before = clock_id;
+      clock_id = {$urandom, $urandom};
+      repeat (SyncPeriod / 2) @(negedge clk);
+    end
+    run(3 * SyncPeriod, 6'b11_1111);
+    check(last_sync_id == clock_id, $sformatf("last Sync carries %016h, the identity is %016h",
+                                              last_sync_id, clock_id));
+    check(straddled >= 3, $sformatf("%0d Follow_Ups after a change of their Sync's identity",
+                                    straddled));
+    quiet();
+
     check(!owed, "the last two-step Sync got its Follow_Up");
     check(syncs == sync_events, $sformatf("%0d Syncs taken, %0d sync_sent events", syncs,
                                           sync_events));
@@ -396,6 +449,8 @@ module tb;
     check(announces > 0, $sformatf("%0d Announces sent", announces));
     $display("%0d frames, %0d Syncs (%0d two-step), %0d Follow_Ups, %0d Announces, %0d late",
              frames, syncs, two_step_syncs, follow_ups, announces, late);
+    $display("%0d identity changes, %0d Follow_Ups taken after their Sync's identity changed",
+             IdChanges, straddled);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
