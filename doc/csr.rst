@@ -42,6 +42,8 @@ PTP units
 
 ``rsp_csr_apb`` sends every access in 0x4000 to 0x4FFF to ``rsp_csr_ptp`` and ``rsp_csr_clock``, which answer with a hit flag and the read data in the same cycle, each only for its own blocks and with zero read data elsewhere, so the two answers are ORed and these registers follow the same timing as the others. Writes reach it as a strobe in the setup cycle. The peer delay counters live in the peer delay unit and are read as plain words, so a read of them completes in the first access cycle.
 
+``rsp_csr_clock`` also holds the clock identity pair. A ``CLOCK_COMMIT`` write copies both shadow words into the active register at the end of its setup cycle, and the top registers the node's identity from that register, or from port 0's node address while it is zero, once more. Peer delay, the best-master unit, the generator and the servo all take that one register, so they change identity in the same cycle, two cycles after the setup cycle of the commit.
+
 ``cfg.tport[p].link_delay`` is no longer the ``LINK_DELAY`` register itself. ``rsp_csr_ptp`` registers, per GMII port, the measured link delay when it is valid and ``PD_CTRL.OVERRIDE`` of the port is clear, and ``LINK_DELAY`` otherwise. A write of ``LINK_DELAY`` therefore reaches the rewriters one cycle later than before, two cycles after its access phase, inside the five cycles the register table allows.
 
 Commit
@@ -127,6 +129,9 @@ Ports
    * - ``rx_in_reset[6]``, ``tx_in_reset[6]``
      - in
      - reset state of each GMII clock domain, synchronized by the MAC
+   * - ``clock_id``
+     - out
+     - active clock identity pair, registered, zero while port 0's node address stands for it
    * - ``irq``
      - out
      - level interrupt, registered
@@ -134,7 +139,7 @@ Ports
 Verification
 ------------
 
-The unit testbench (``dv/unit/csr``) runs in the simulator and in Verilator with the checker bound. It checks reset values and the first access after reset, 200 random RW writes with random strobes against a model, 16 error addresses, interrupts, the time set pulse and the snapshot cycle, commit while busy, the refused shadow write, retirement on the host port and a ring port, an epoch round with a late joiner and a port named again during the round, a QuadBox round in both domains, a ``COMMIT`` write that meets a round copy, and 760 counter reads against an event model at 30 %, 60 % and 100 % event rates. The wrap is reached by preloading one counter word in the RAM to 0xFFFFFFF0. The test ends with a core reset under traffic.
+The unit testbench (``dv/unit/csr``) runs in the simulator and in Verilator with the checker bound. It checks reset values and the first access after reset, 200 random RW writes with random strobes against a model, 16 error addresses, interrupts, the time set pulse and the snapshot cycle, commit while busy, the refused shadow write, retirement on the host port and a ring port, an epoch round with a late joiner and a port named again during the round, a QuadBox round in both domains, a ``COMMIT`` write that meets a round copy, the clock identity pair (shadow writes that leave ``clock_id`` alone, and ``CLOCK_COMMIT`` followed cycle by cycle), and 760 counter reads against an event model at 30 %, 60 % and 100 % event rates. The wrap is reached by preloading one counter word in the RAM to 0xFFFFFFF0. The test ends with a core reset under traffic.
 
 .. list-table::
    :header-rows: 1
@@ -142,7 +147,7 @@ The unit testbench (``dv/unit/csr``) runs in the simulator and in Verilator with
    * - Run
      - Result
    * - simulator, seed of the testbench (``make test-only ONLY=unit_csr``)
-     - 3,293 checks passed, no assertion failed
+     - 3,326 checks passed, no assertion failed
    * - Verilator 5.052 with ``--assert`` (``make test-unit-verilator ONLY=unit_csr``)
      - 3,293 checks passed, no assertion failed
    * - lint (Verilator ``-Wall``, slang) through a wrapper that drives the interfaces

@@ -76,8 +76,6 @@ Weaknesses
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
    * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
      - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). No part of the testbench draws from anything but the seed, but ``ring_drain`` and the host source's ``wait_idle`` can meet a clock edge in one time step, whose order the language leaves open. The cause is not known.
-   * - Every GMII port has its own ``CLOCK_ID``, but the best-master unit, the generator and the servo use that of port 0 only, so a different value on another port changes only that port's peer delay frames.
-     - The identity is committed with each port's set like the node address. IEEE 1588 gives one clock one identity, so software must write the same value to every GMII port.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
      - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.

@@ -178,10 +178,10 @@ The run starts with peer delay off for three intervals, then runs 90 intervals o
    * - Run
      - Result
    * - simulator (``make test-only ONLY=unit_pdelay``)
-     - 561,225 checks passed, no assertion failed; 577 requests, 12,984 answers, 290 good samples, 82 invalidations, 32 identity changes during an exchange
+     - 560,713 checks passed, no assertion failed; 577 requests, 12,971 answers, 266 good samples, 70 invalidations, 21 identity changes during an exchange
    * - Verilator (``make test-unit-verilator ONLY=unit_pdelay``)
      - 557,421 checks passed, no assertion failed; 577 requests, 12,891 answers, 296 good samples, 74 invalidations, 29 identity changes during an exchange
 
 The two simulators draw different random values from the same seed, so their figures differ.
 
-Eight hand mutants, each applied to a copy of the unit, were caught by an earlier version of the testbench: the carry of the correction sum dropped (949 failed checks), the one-second step not recognised (669), the lost limit compared with ``>`` (191), the filter shifted logically (288), a wrong controlField (13,507), the receive reset ignored (987), the 48-bit turnaround check removed (557), and t2 off by one in the answer (12,930). Three more were applied to a copy of the current unit and caught by the current testbench: responses matched against the identity of the active set instead of the exchange's (1,581 failed checks), the follow-up's sourcePortIdentity not compared (388), and second responders not detected (1,160).
+Eight hand mutants, each applied to a copy of the unit, were caught by an earlier version of the testbench: the carry of the correction sum dropped (949 failed checks), the one-second step not recognised (669), the lost limit compared with ``>`` (191), the filter shifted logically (288), a wrong controlField (13,507), the receive reset ignored (987), the 48-bit turnaround check removed (557), and t2 off by one in the answer (12,930). Three more were applied to a copy of the current unit and caught by the current testbench: responses matched against the node's current identity instead of the exchange's (1,581 failed checks, and 1,942 with the single node identity of this tree), the follow-up's sourcePortIdentity not compared (388), and second responders not detected (1,160).

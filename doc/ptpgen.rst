@@ -82,7 +82,7 @@ Each period timer counts down in two 16-bit halves. The upper half is kept only 
 Verification
 ------------
 
-The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressure, follows the port states through every group combination, and checks every frame byte by byte against a frame it builds from the layout above, the destination, the sequenceIds, the order of Sync and Announce, the origin against the time it saw in the cycle of the first word, the skipped late messages, and that nothing is sent when no port is MASTER. The group combinations alternate between one-step and two-step. In two-step mode it checks that every Sync has only twoStep set in its flagField, that the next frame is its Follow_Up with the same group and sequenceId and the Sync's origin, that all copies of one Sync have the same mode, and that no Follow_Up comes without its Sync. It also stalls the mux in two-step mode and runs a Sync period of 60 cycles, which must give no late Sync in one-step mode and about every second one late in two-step mode, and compares the ``sync_sent`` and ``follow_up_sent`` events with the frames taken. ``rsp_ptpgen_chk`` asserts that a Follow_Up starts only right after a Sync to the same destination.
+The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressure, follows the port states through every group combination, and checks every frame byte by byte against a frame it builds from the layout above, the destination, the sequenceIds, the order of Sync and Announce, the origin against the time it saw in the cycle of the first word, the skipped late messages, and that nothing is sent when no port is MASTER. The group combinations alternate between one-step and two-step. In two-step mode it checks that every Sync has only twoStep set in its flagField, that the next frame is its Follow_Up with the same group and sequenceId and the Sync's origin, that all copies of one Sync have the same mode, and that no Follow_Up comes without its Sync. It also stalls the mux in two-step mode and runs a Sync period of 60 cycles, which must give no late Sync in one-step mode and about every second one late in two-step mode, and compares the ``sync_sent`` and ``follow_up_sent`` events with the frames taken. Last, ``clock_id`` changes 30 times, each 1 to 60 cycles after a frame starts, with all groups MASTER in two-step mode. Every copy of a Sync or Announce and every Follow_Up of a Sync must carry one identity, the last Sync must carry the current one, and at least three Follow_Ups must be taken after the identity of their Sync changed (94 in the run of this tree). ``rsp_ptpgen_chk`` asserts that a Follow_Up starts only right after a Sync to the same destination.
 
 .. list-table::
    :header-rows: 1
@@ -96,4 +96,4 @@ The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressu
    * - ``gen_two_step_slave``
      - a ring of four on both pairs with peer delay, node 0 a two-step grandmaster with its time set 1,000 s ahead. The other three nodes step once, lose no Follow_Up, combine the copies of both ring ports and hold their PTP time within 10 ns of node 0's (-1.00 ns on every node in ``make test``)
 
-Planted faults on copies of the tree were caught: a wrong origin in the Follow_Up (both top-level tests and the unit testbench), a twoStep flag in the wrong byte, a wrong controlField, a missing ``follow_up_sent`` event, the Follow_Ups sent after all Syncs instead of after each, a forwarding rule that does not mark a two-step generator Sync for the rewriter (``gen_two_step_smoke``, 72 errors) and one that rewrites the Follow_Up too (144 errors).
+Planted faults on copies of the tree were caught: a wrong origin in the Follow_Up (both top-level tests and the unit testbench), a twoStep flag in the wrong byte, a wrong controlField, a missing ``follow_up_sent`` event, the Follow_Ups sent after all Syncs instead of after each, a forwarding rule that does not mark a two-step generator Sync for the rewriter (``gen_two_step_smoke``, 72 errors) and one that rewrites the Follow_Up too (144 errors). The generator of the previous revision, which read ``clock_id`` at every frame instead of at the start of a message, fails the identity phase of the unit testbench with 47 failed checks.

@@ -118,4 +118,4 @@ The unit testbench in ``dv/unit/stepconv`` drives the converter with PTP records
    * - tick_sweep
      - the Follow_Up of a held Sync taken in every cycle from six before to six after the tick that expires it, at ``HOLD_TIME`` 0 and 1
 
-Every release is checked for its kind, its returned end record and context and, when converted, the three words written into its head cell. The counter events of every port are compared after each phase. With the tick sweep, seeds 1 to 8 (``+seed=N``) pass in the simulator and in Verilator. Ten versions of the unit with a planted fault (Follow_Up compared without the port, expiry one tick late, a wrong bit in word 1 or 2, release after word 2, slots shared between ports, no wait for a late record, each of the three counter events dropped) all fail it. The tick sweep takes the tick phase from the cycle reset ended, keeps each hand-over clear of a tick, checks that the record is taken in exactly the cycle it aims at, and expects a conversion up to the cycle that meets the tick and a timeout with an orphan after it. A copy of the unit in which the timeout wins over the match in the same cycle fails the phase with 7 failed checks.
+Every release is checked for its kind, its returned end record and context and, when converted, the three words written into its head cell. The counter events of every port are compared after each phase. With the tick sweep, seeds 1 to 8 (``+seed=N``) pass in the simulator and in Verilator. Ten versions of the unit with a planted fault (Follow_Up compared without the port, expiry one tick late, a wrong bit in word 1 or 2, release after word 2, slots shared between ports, no wait for a late record, each of the three counter events dropped) all fail it. The tick sweep takes the tick phase from the cycle reset ended, keeps each hand-over clear of a tick, checks that the record is taken in exactly the cycle it aims at, and expects a conversion up to the cycle that meets the tick and a timeout with an orphan after it. A copy of the unit in which the timeout wins over the match in the same cycle (the match of a held slot gated off by its expiry) fails the phase with 7 of 197 checks, each a Follow_Up taken in its tick's cycle whose Sync was released unconverted, while the unit itself passes all 197 (``+phase=tick_sweep``, seed 1).

@@ -616,7 +616,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Servo, time set
    * - ``ptp_clock_id``
      - 1
-     - Ports 0 to 4 get clock identity 00-11-22-33-44-55-66-77 and port 5 keeps zero, and a write of the host port's identity answers with ``PSLVERR``. ``ACTIVE_CLOCK_ID`` of every port reads the committed value. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs: every Pdelay_Req and Pdelay_Resp of the switch carries the port's identity with portNumber port + 1, and port 5 the EUI-64 of its node address. The peer delay frames of ports 2 to 5, whose identity stays, are also checked byte for byte as in the peer delay tests. Right after a request leaves port 0, a commit gives ports 0 and 1 identity 88-99-AA-BB-CC-DD-EE-F0. The exchanges in flight are not lost (``PD_RESP_MISSED`` stays at zero on every port), and every peer delay frame after the commit carries the new identity. With the new identity on every port the node becomes grandmaster on all six ports, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
+     - The four words at offsets 0x030 to 0x03C of every port, where revision 2.0 had the clock identity, answer reads and writes with ``PSLVERR`` and read zero. A write of the shadow pair leaves ``ACTIVE_CLOCK_ID`` at zero until ``CLOCK_COMMIT``. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs. The node starts with a zero identity, so every port uses the EUI-64 of port 0's node address, and then identity 00-11-22-33-44-55-66-77 and later 88-99-AA-BB-CC-DD-EE-F0 are committed, each once every port has sent its Pdelay_Req and before the answers come back. Every Pdelay_Req and Pdelay_Resp of every port carries the identity of its period with portNumber port + 1 (frames within 2 µs after a commit are not checked), no exchange is lost (``PD_RESP_MISSED`` stays at zero on every port), every peer request is answered and every link delay is valid at the end. With the second identity the node becomes grandmaster on all six ports, ``BMC_GM`` reads that identity, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
      - Clock identity
 
 
@@ -640,7 +640,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - offset below 1 µs, time never back, one step per node
      - worst 4.67, 1.94 and 3.72 ns at nodes 0, 2 and 3 (3.72 ns behind the interlink), 20 RedBox Syncs used by each slave, one step per node. An earlier run failed because the RedBox stepped twice (see below).
 
-We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and ``ptp_clock_id``, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
+We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and the per-port form of ``ptp_clock_id`` of that time, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
 
 The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 754 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the same tree (665 s and 610 s of wall time on a loaded machine). ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
