@@ -28,7 +28,7 @@ Structure
    * - ``rsp_csr_pkg``
      - packing of a configuration set into ``PORT_CTRL`` and the address words
    * - ``rsp_csr_chk``
-     - bound assertions (APB timing, copy only when idle and retired, sweep handshake, epochs at round end)
+     - bound assertions (APB timing, copy only when idle and retired, sweep handshake, epochs at round end, clock identity changed only by ``CLOCK_COMMIT``)
 
 APB timing
 ----------

@@ -1,6 +1,7 @@
 // Protocol and commit invariants of the register block.
 module rsp_csr_chk
   import rsp_pkg::*;
+  import rsp_reg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,13 @@ module rsp_csr_chk
     input logic       [NUM_PAIRS-1:0]              round,
     input logic       [NUM_PAIRS-1:0]              sweep_req,
     input logic       [NUM_PAIRS-1:0][EPOCH_W-1:0] sweep_epoch,
-    input logic       [NUM_PAIRS-1:0]              sweep_done
+    input logic       [NUM_PAIRS-1:0]              sweep_done,
+
+    // CLOCK IDENTITY
+    input logic        ptp_we,
+    input logic [15:0] paddr,
+    input logic        commit_bit,  // pwdata[0] with its byte strobe
+    input logic [63:0] clock_id
 );
 
   default clocking cb @(posedge clk);
@@ -146,6 +153,14 @@ module rsp_csr_chk
     assert property (sweep_done[d] |-> sweep_req[d]);
   end
 
+  // CLOCK IDENTITY
+  logic clock_commit;
+
+  assign clock_commit = ptp_we && (paddr == BLK_CLOCK_BASE + REG_CLOCK_COMMIT) && commit_bit;
+
+  a_clock_id_by_commit :
+  assert property (clock_id != $past(clock_id) |-> $past(clock_commit));
+
   // A domain leaves its round with one epoch on every port outside QuadBox mode.
   for (genvar p = 0; p < NUM_GMII; p++) begin : g_round_end
     localparam logic Home = pair_of(PORT_W'(p));
@@ -179,5 +194,9 @@ bind rsp_csr rsp_csr_chk u_rsp_csr_chk (
     .round      (round),
     .sweep_req  (sweep_req),
     .sweep_epoch(sweep_epoch),
-    .sweep_done (sweep_done)
+    .sweep_done (sweep_done),
+    .ptp_we     (ptp_we),
+    .paddr      (paddr),
+    .commit_bit (pwdata[0] && pstrb[0]),
+    .clock_id   (clock_id)
 );
