@@ -634,15 +634,15 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 143.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
    * - ``quadbox_gm``, seed 1
      - slaves of both rings within 1 µs of the box, time never back, one step per node
-     - box master 50.9 µs after the last Announce, worst offset to the box 4.91 ns (ring 1) and 4.70 ns (ring 2), worst offset to the grandmaster before it stopped 3.20 ns, 32 generator frames on each ring port of the box checked byte for byte, time rising at every snapshot of every node
+     - box master 51.3 µs after the last Announce, worst offset to the box 3.26 ns (ring 1) and 3.53 ns (ring 2), worst offset to the grandmaster before it stopped 3.20 ns, the generator frames on each ring port of the box checked byte for byte, time rising at every snapshot of every node
 
    * - ``bmc_redbox_gm``, seed 1
      - offset below 1 µs, time never back, one step per node
-     - worst 4.67, 1.94 and 3.72 ns at nodes 0, 2 and 3 (3.72 ns behind the interlink), 20 RedBox Syncs used by each slave, one step per node. An earlier run failed because the RedBox stepped twice (see below).
+     - worst 4.67, 1.94 and 5.48 ns at nodes 0, 2 and 3 (5.48 ns behind the interlink), 20 RedBox Syncs used by each slave, one step per node. An earlier run failed because the RedBox stepped twice (see below).
 
 We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and the per-port form of ``ptp_clock_id`` of that time, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
 
-The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 754 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the same tree (665 s and 610 s of wall time on a loaded machine). ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 754 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the tree with the one clock identity of the ``CLOCK`` block (479 s and 447 s of wall time on a machine loaded about six times over). Both differ from the runs before (node 3 of ``bmc_redbox_gm`` reached 3.72 ns there). The identity commit of this tree no longer waits for a port commit, which shifts the stimulus of both tests in time, and no other cause was looked for. ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
