@@ -149,7 +149,7 @@ The unit testbench (``dv/unit/csr``) runs in the simulator and in Verilator with
    * - simulator, seed of the testbench (``make test-only ONLY=unit_csr``)
      - 3,326 checks passed, no assertion failed
    * - Verilator 5.052 with ``--assert`` (``make test-unit-verilator ONLY=unit_csr``)
-     - 3,293 checks passed, no assertion failed
+     - 3,326 checks passed, no assertion failed
    * - lint (Verilator ``-Wall``, slang) through a wrapper that drives the interfaces
      - clean apart from the shared package's unused constants
 

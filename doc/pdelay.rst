@@ -180,7 +180,7 @@ The run starts with peer delay off for three intervals, then runs 90 intervals o
    * - simulator (``make test-only ONLY=unit_pdelay``)
      - 560,713 checks passed, no assertion failed; 577 requests, 12,971 answers, 266 good samples, 70 invalidations, 21 identity changes during an exchange
    * - Verilator (``make test-unit-verilator ONLY=unit_pdelay``)
-     - 557,421 checks passed, no assertion failed; 577 requests, 12,891 answers, 296 good samples, 74 invalidations, 29 identity changes during an exchange
+     - 558,149 checks passed, no assertion failed; 577 requests, 12,909 answers, 277 good samples, 60 invalidations, 32 identity changes during an exchange
 
 The two simulators draw different random values from the same seed, so their figures differ.
 

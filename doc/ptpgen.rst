@@ -82,7 +82,7 @@ Each period timer counts down in two 16-bit halves. The upper half is kept only 
 Verification
 ------------
 
-The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressure, follows the port states through every group combination, and checks every frame byte by byte against a frame it builds from the layout above, the destination, the sequenceIds, the order of Sync and Announce, the origin against the time it saw in the cycle of the first word, the skipped late messages, and that nothing is sent when no port is MASTER. The group combinations alternate between one-step and two-step. In two-step mode it checks that every Sync has only twoStep set in its flagField, that the next frame is its Follow_Up with the same group and sequenceId and the Sync's origin, that all copies of one Sync have the same mode, and that no Follow_Up comes without its Sync. It also stalls the mux in two-step mode and runs a Sync period of 60 cycles, which must give no late Sync in one-step mode and about every second one late in two-step mode, and compares the ``sync_sent`` and ``follow_up_sent`` events with the frames taken. Last, ``clock_id`` changes 30 times, each 1 to 60 cycles after a frame starts, with all groups MASTER in two-step mode. Every copy of a Sync or Announce and every Follow_Up of a Sync must carry one identity, the last Sync must carry the current one, and at least three Follow_Ups must be taken after the identity of their Sync changed (94 in the run of this tree). ``rsp_ptpgen_chk`` asserts that a Follow_Up starts only right after a Sync to the same destination.
+The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressure, follows the port states through every group combination, and checks every frame byte by byte against a frame it builds from the layout above, the destination, the sequenceIds, the order of Sync and Announce, the origin against the time it saw in the cycle of the first word, the skipped late messages, and that nothing is sent when no port is MASTER. The group combinations alternate between one-step and two-step. In two-step mode it checks that every Sync has only twoStep set in its flagField, that the next frame is its Follow_Up with the same group and sequenceId and the Sync's origin, that all copies of one Sync have the same mode, and that no Follow_Up comes without its Sync. It also stalls the mux in two-step mode and runs a Sync period of 60 cycles, which must give no late Sync in one-step mode and about every second one late in two-step mode, and compares the ``sync_sent`` and ``follow_up_sent`` events with the frames taken. Last, ``clock_id`` changes 30 times, each 1 to 60 cycles after a frame starts, with all groups MASTER in two-step mode. Every copy of a Sync or Announce and every Follow_Up of a Sync must carry one identity, the last Sync must carry the current one, and at least three Follow_Ups must be taken after the identity of their Sync changed (94 in the simulator and 98 in Verilator in the runs of this tree). ``rsp_ptpgen_chk`` asserts that a Follow_Up starts only right after a Sync to the same destination.
 
 .. list-table::
    :header-rows: 1
