@@ -5,8 +5,9 @@
 //   apb.write_ok(addr, data) / apb.read_ok(addr, data)  also flag PSLVERR as a test error
 //   apb.wait_limit                        cycles to wait for PREADY before a test error
 //   apb.last_cycles, apb.last_done        access-phase cycles and completing edge of the last one
-// Requests are driven on falling edges. A transfer called on a rising edge has its setup phase
-// sampled on the next one, so a call right after a reset is released is the first access.
+// Requests are driven on falling edges, from the first one after the time step of the call. A
+// transfer called on a rising edge has its setup phase sampled on the next one, so a call right
+// after a reset is released is the first access.
 
 class rsp_apb_master;
   virtual rsp_apb_tb_if vif;
@@ -33,9 +34,11 @@ class rsp_apb_master;
   task automatic transfer(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                           output bit [31:0] rdata, output bit err);
     int cycles = 0;
+    realtime called_at = $realtime;
 
-    // Setup phase
-    @(negedge vif.clk);
+    // Setup phase, never on a falling edge of the time step of the call, which the clock may
+    // have passed or not when a caller woken by a delay runs
+    do @(negedge vif.clk); while ($realtime == called_at);
     vif.psel    = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite  = write;

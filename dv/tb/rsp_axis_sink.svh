@@ -3,6 +3,7 @@
 //   snk.ready_pct                          chance in percent that TREADY is high in a cycle
 //   snk.packets[$]                         frames received (rsp_axis_packet)
 //   snk.wait_packets(count, max_ns, ok)
+//   snk.settled_packets()                  frames received before the current time step
 //   snk.clear()
 // TREADY is drawn afresh every cycle, independent of TVALID.
 
@@ -12,6 +13,8 @@ class rsp_axis_sink;
   int                    ready_pct            = 100;
   rsp_axis_packet        packets[$];
   int                    protocol_errors;
+  realtime               held_at              = -1.0;
+  int                    held_packets;
 
   function new(virtual rsp_axis_tb_if vif, int node);
     this.vif   = vif;
@@ -20,13 +23,26 @@ class rsp_axis_sink;
   endfunction
 
   function void clear();
+    hold();
     packets.delete();
+  endfunction
+
+  // A frame is added on a clock edge, so a poller in the same time step reads the count from
+  // before that step, whichever process runs first.
+  function void hold();
+    if (held_at == $realtime) return;
+    held_at = $realtime;
+    held_packets = packets.size();
+  endfunction
+
+  function int settled_packets();
+    return held_at == $realtime ? held_packets : packets.size();
   endfunction
 
   task automatic wait_packets(int count, realtime max_ns, output bit ok);
     realtime limit = $realtime + max_ns;
-    while (packets.size() < count && $realtime < limit) @(posedge vif.clk);
-    ok = packets.size() >= count;
+    while (settled_packets() < count && $realtime < limit) @(posedge vif.clk);
+    ok = settled_packets() >= count;
   endtask
 
   task start();
@@ -92,6 +108,7 @@ class rsp_axis_sink;
       if (vif.tlast === 1'b1) begin
         packet.last_user = vif.tuser;
         packet.last_time = $realtime;
+        hold();
         packets.push_back(packet);
         rsp_tb_stimulus::line($sformatf("n%0d host ready low %0d cycles up to packet %0d", node,
                                         stalls, packets.size()));

@@ -3,10 +3,12 @@
 //   src.send(bytes, dest [, user])         queue one frame, byte 0 in TDATA[7:0]
 //   src.gap_pct                            chance in percent of an idle cycle ahead of a beat
 //   src.wait_idle(max_ns), src.sent        frames fully accepted so far
+//   src.settled_queued(), settled_sent()   those counts as they stood when the time step began
 //   src.accepted[$], src.accept_times[$]   frames taken whole, and the edge of their last beat
 //   src.dropped                            frames abandoned because a core reset hit them
 // A frame does not start in core reset, and one that a core reset hits is abandoned, as a
-// host in the same reset would.
+// host in the same reset would. A frame starts on the first clock edge after the time step of
+// its send().
 
 class rsp_axis_source;
   virtual rsp_axis_tb_if     vif;
@@ -18,6 +20,12 @@ class rsp_axis_source;
   int                        dropped;
   realtime                   accept_times[$];
   bytes_t                    accepted[$];
+  realtime                   send_times[$];
+
+  // Counts at the start of the time step in which they last changed
+  realtime                   held_at = -1.0;
+  int                        held_queued;
+  int                        held_sent;
 
   function new(virtual rsp_axis_tb_if vif, int node);
     this.vif = vif;
@@ -38,15 +46,37 @@ class rsp_axis_source;
     packet.user = user;
     rsp_tb_stimulus::line($sformatf("n%0d host send dest %0d user %0d len %0d %08x", node, dest,
                                     user, bytes.size(), rsp_tb_stimulus::digest(bytes)));
+    hold();
     queued++;
+    send_times.push_back($realtime);
     void'(pending.try_put(packet));
+  endfunction
+
+  // SETTLED COUNTS
+  // run() changes the counts on a clock edge. A poller woken in the same time step reads the
+  // counts from before it, so its result does not depend on which process the simulator runs
+  // first.
+  function void hold();
+    if (held_at == $realtime) return;
+    held_at = $realtime;
+    held_queued = queued;
+    held_sent = sent;
+  endfunction
+
+  function int settled_queued();
+    return held_at == $realtime ? held_queued : queued;
+  endfunction
+
+  function int settled_sent();
+    return held_at == $realtime ? held_sent : sent;
   endfunction
 
   task wait_idle(realtime max_ns = 1e6);
     realtime limit = $realtime + max_ns;
-    while (queued != 0 && $realtime < limit) @(posedge vif.clk);
-    if (queued != 0)
-      rsp_tb_log::error($sformatf("n%0d host source: %0d frames still queued", node, queued));
+    while (settled_queued() != 0 && $realtime < limit) @(posedge vif.clk);
+    if (settled_queued() != 0)
+      rsp_tb_log::error($sformatf("n%0d host source: %0d frames still queued", node,
+                                  settled_queued()));
   endtask
 
   task start();
@@ -60,14 +90,17 @@ class rsp_axis_source;
     int beats;
     bit cut;
     int idle;
+    realtime queued_at;
     forever begin
       pending.get(packet);
+      queued_at = send_times.pop_front();
       beats = (packet.data.size() + 7) / 8;
       cut   = 1'b0;
       idle  = 0;
 
-      // A caller woken by a delay may run before the clock edge of its time step
-      @(posedge vif.clk);
+      // A caller woken by a delay may run before or after the clock edge of its time step, so
+      // an edge in the time step of send() is skipped either way.
+      do @(posedge vif.clk); while ($realtime == queued_at);
       for (int beat = 0; beat < beats && !cut; beat++) begin
         bit [63:0] data = '0;
         bit [ 7:0] keep = '0;
@@ -99,6 +132,7 @@ class rsp_axis_source;
       vif.tlast  <= 1'b0;
       rsp_tb_stimulus::line($sformatf("n%0d host %s after %0d idle cycles", node,
                                       cut ? "frame cut" : "frame taken", idle));
+      hold();
       if (cut) dropped++;
       else begin
         accept_times.push_back($realtime);

@@ -16,6 +16,8 @@
 //   phy.set_cable(delay)       a linked port sees its peer's lines this much later
 //   phy.clear()                forget received and delivered frames
 //   phy.tx_cycles(n), phy.rx_cycles(n)  wait n edges of the transmit or receive clock
+//   phy.settled_queued(), settled_sending(), settled_received(), settled_delivered(),
+//   phy.settled_rx_edge()      the same values as they stood when the current time step began
 // SFD times follow the timestamp points of the interface specification: the edge at which the
 // switch samples the SFD for delivered frames, the edge at which it starts driving the SFD for
 // received ones. Frames have their FCS removed and checked. Each port writes n<node>_p<port>_in
@@ -42,6 +44,14 @@ class rsp_gmii_phy;
   realtime               last_rx_edge     = -1.0;
   bit                    aborting;
   bit                    sending;
+
+  // Values at the start of the time step in which they last changed
+  realtime               held_at          = -1.0;
+  int                    held_queued;
+  int                    held_received;
+  int                    held_delivered;
+  bit                    held_sending;
+  realtime               held_rx_edge;
 
   function new(virtual rsp_gmii_tb_if vif, int node, int port);
     this.vif  = vif;
@@ -87,6 +97,7 @@ class rsp_gmii_phy;
                           "n%0d p%0d send len %0d %08x fcs_bad %0d er_at %0d preamble %0d gap %0d",
                           node, port, frame.data.size(), rsp_tb_stimulus::digest(frame.data),
                           frame.fcs_bad, frame.er_at, frame.preamble, frame.gap));
+    hold();
     queued++;
     void'(pending.try_put(frame));
   endfunction
@@ -102,21 +113,58 @@ class rsp_gmii_phy;
   endfunction
 
   function void clear();
+    hold();
     received.delete();
     delivered.delete();
   endfunction
 
+  // SETTLED VALUES
+  // The driver, the monitors and the clock change these on clock edges. Another process that
+  // reads them in the same time step would see the old or the new value depending on which ran
+  // first, so pollers read the value from before the time step instead, as a clocking block
+  // samples its inputs.
+  function void hold();
+    if (held_at == $realtime) return;
+    held_at = $realtime;
+    held_queued = queued;
+    held_received = received.size();
+    held_delivered = delivered.size();
+    held_sending = sending;
+    held_rx_edge = last_rx_edge;
+  endfunction
+
+  function int settled_queued();
+    return held_at == $realtime ? held_queued : queued;
+  endfunction
+
+  function bit settled_sending();
+    return held_at == $realtime ? held_sending : sending;
+  endfunction
+
+  function int settled_received();
+    return held_at == $realtime ? held_received : received.size();
+  endfunction
+
+  function int settled_delivered();
+    return held_at == $realtime ? held_delivered : delivered.size();
+  endfunction
+
+  function realtime settled_rx_edge();
+    return held_at == $realtime ? held_rx_edge : last_rx_edge;
+  endfunction
+
   task wait_idle(realtime max_ns = 1e6);
     realtime limit = $realtime + max_ns;
-    while (queued != 0 && $realtime < limit) #8ns;
-    if (queued != 0)
-      rsp_tb_log::error($sformatf("n%0d p%0d: %0d frames still queued", node, port, queued));
+    while (settled_queued() != 0 && $realtime < limit) #8ns;
+    if (settled_queued() != 0)
+      rsp_tb_log::error($sformatf("n%0d p%0d: %0d frames still queued", node, port,
+                                  settled_queued()));
   endtask
 
   task automatic wait_received(int count, realtime max_ns, output bit ok);
     realtime limit = $realtime + max_ns;
-    while (received.size() < count && $realtime < limit) #8ns;
-    ok = received.size() >= count;
+    while (settled_received() < count && $realtime < limit) #8ns;
+    ok = settled_received() >= count;
   endtask
 
   task tx_cycles(int count);
@@ -150,7 +198,10 @@ class rsp_gmii_phy;
     forever begin
       #(4.0 / (1.0 + rx_ppm * 1.0e-6));
       vif.rx_clk = ~vif.rx_clk;
-      if (vif.rx_clk) last_rx_edge = $realtime;
+      if (vif.rx_clk) begin
+        hold();
+        last_rx_edge = $realtime;
+      end
     end
   endtask
 
@@ -183,7 +234,8 @@ class rsp_gmii_phy;
       // the first cycle after a reset.
       if ($realtime != last_rx_edge) @(posedge vif.rx_clk);
       aborting = 1'b0;
-      sending  = 1'b1;
+      hold();
+      sending = 1'b1;
       foreach (symbols[i]) begin
         vif.rxd   <= symbols[i];
         vif.rx_dv <= 1'b1;
@@ -194,9 +246,11 @@ class rsp_gmii_phy;
       vif.rxd   <= 8'h00;
       vif.rx_dv <= 1'b0;
       vif.rx_er <= 1'b0;
+      hold();
       sending = 1'b0;
       if (!aborting) repeat (frame.gap - 1) @(posedge vif.rx_clk);
       aborting = 1'b0;
+      hold();
       sent_count++;
       queued--;
     end
@@ -269,6 +323,7 @@ class rsp_gmii_phy;
       frame.data   = bytes;
       frame.fcs_ok = 1'b0;
     end
+    hold();
     if (transmit) begin
       received.push_back(frame);
       if (pcap_out != null) pcap_out.write(frame);

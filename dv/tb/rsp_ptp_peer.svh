@@ -155,10 +155,10 @@ class rsp_ptp_peer;
     // nothing else is queued on the port
     line.get();
     forever begin
-      while (port_phy.queued != 0) #8ns;
+      while (port_phy.settled_queued() != 0) #8ns;
       if ($realtime < wanted + cable - 10 * period) #(wanted + cable - 10 * period - $realtime);
       @(posedge port_phy.vif.rx_clk);
-      if (port_phy.queued == 0) break;
+      if (port_phy.settled_queued() == 0) break;
     end
     start_edge = $realtime;
     sfd_at = start_edge + 8 * period;
@@ -227,7 +227,7 @@ class rsp_ptp_peer;
     end
     if (stray) stray_follow_ups++;
     if (second || stray) spoiled_seq[int'(seq_id)] = 1'b1;
-    while (port_phy.queued != 0) #8ns;
+    while (port_phy.settled_queued() != 0) #8ns;
     line.put();
     check_sfd(response, sfd_at);
   endtask
@@ -276,7 +276,7 @@ class rsp_ptp_peer;
       port_phy.send(rsp_model_probe::to_tb(request));
       own_requests.push_back(request);
       requests_sent++;
-      while (port_phy.queued != 0) #8ns;
+      while (port_phy.settled_queued() != 0) #8ns;
       line.put();
     end
   endtask
