@@ -77,11 +77,11 @@ task automatic clock_deliver(rsp_model_pkg::rsp_model_ring ring,
   realtime arrival;
 
   clock_wait_until(sent_at + transit * 1ns - 80ns);
-  while (phy.queued != 0 || phy.sending) #8ns;
-  if ($realtime == phy.last_rx_edge) #1ps;
+  while (phy.settled_queued() != 0 || phy.settled_sending()) #8ns;
 
-  // The driver starts at the next edge, and the switch samples the SFD eight edges later.
-  arrival = phy.last_rx_edge + 72ns;
+  // The driver starts on the first receive edge from this time step on, and the switch samples
+  // the SFD eight edges later, so 72 ns after the last edge before this time step.
+  arrival = phy.settled_rx_edge() + 72ns;
   if (frame.ptp_msg() == 4'h0) begin
     real correction = (arrival - sent_at) / 1ns - CLOCK_LINK_NS + ring.path_error_ns(hops);
     frame.set_ptp_correction(longint'(correction * 65536.0));

@@ -48,7 +48,7 @@ task automatic latency_qb_frame(int from, rsp_frame frame, bit sync, inout int n
   end
 
   // The input monitor records the frame at its end, which a cut-through copy can precede.
-  while (in_phy.delivered.size() <= first_in && $realtime < give_up) #100ns;
+  while (in_phy.settled_delivered() <= first_in && $realtime < give_up) #100ns;
   for (int port = 0; port < NUM_RING; port++) begin
     string kind = latency_qb_kind(from, port, sync);
     if (port == from) continue;

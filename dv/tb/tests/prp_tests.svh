@@ -388,7 +388,7 @@ task automatic test_prp_commit_end();
     while ($realtime < line_end + (step - 12) * CorePeriod - 3 * CorePeriod) sw.cycles(1);
     apb.write_ok(REG_COMMIT, {25'h0, PAIR0_PORTS});
     offset = apb.last_done - line_end;
-    rsp_tb_env::check(lan_b.sending, $sformatf("step %0d: copy on port 1 ended early", step));
+    rsp_tb_env::check(lan_b.settled_sending(), $sformatf("step %0d: copy on port 1 ended early", step));
     if (offset < offset_min) offset_min = offset;
     if (offset > offset_max) offset_max = offset;
     wait_commit_done(0, PAIR0_PORTS);

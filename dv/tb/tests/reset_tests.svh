@@ -394,7 +394,7 @@ task automatic test_reset_rx();
   // A second one in the last frame, which the PHY ends. A frame whose preamble starts in the
   // first cycle after it may be refused while the port FIFO flushes, but never taken in part.
   // The next one must be taken.
-  while (ring_a.queued > 1) #8ns;
+  while (ring_a.settled_queued() > 1) #8ns;
   wait_mid_receive(0, 100);
   cut_index.push_back(ring_a.sent_count);
   ring_a.abort();

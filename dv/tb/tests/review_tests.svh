@@ -253,11 +253,11 @@ task automatic test_review_reset_core();
 
   // Core reset while the last, short frames come in
   for (int port = 0; port < NUM_GMII; port++) begin
-    while (rsp_tb_env::phy(0, port).queued > 1) #100ns;
+    while (rsp_tb_env::phy(0, port).settled_queued() > 1) #100ns;
   end
   begin
     bit receiving = 1'b0;
-    for (int port = 0; port < NUM_GMII; port++) receiving |= rsp_tb_env::phy(0, port).sending;
+    for (int port = 0; port < NUM_GMII; port++) receiving |= rsp_tb_env::phy(0, port).settled_sending();
     rsp_tb_env::check(receiving, "setup: no port was receiving when the core reset came");
   end
   sw.reset_core(8);
@@ -615,7 +615,7 @@ task automatic test_review_commit_sweep();
   rsp_tb_env::check(domain[1:0] == epoch0 + 2'd1 && domain[16], $sformatf(
                     "after the first copy DOMAIN is 0x%08x, expected epoch %0d in a round", domain,
                     epoch0 + 2'd1));
-  rsp_tb_env::check(rsp_tb_env::phy(0, 1).sending, "setup: the maximum-size frame ended too early");
+  rsp_tb_env::check(rsp_tb_env::phy(0, 1).settled_sending(), "setup: the maximum-size frame ended too early");
 
   // Second commit of port 0, back to back
   set_port(0, 0, port_ctrl(MODE_HSR), ring_node_addr(0));

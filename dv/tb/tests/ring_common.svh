@@ -121,6 +121,8 @@ function automatic void ring_phy_send(int node, int port, rsp_model_pkg::rsp_mod
 endfunction
 
 // Wait until every source is idle and no frame has moved anywhere in the network for a while.
+// The counts are read as they stood before the time step, because a poll can fall on a clock
+// edge at which a model changes them.
 task automatic ring_drain(realtime quiet = RING_DRAIN, realtime limit = 20ms);
   realtime give_up = $realtime + limit;
   realtime still_since = $realtime;
@@ -130,12 +132,12 @@ task automatic ring_drain(realtime quiet = RING_DRAIN, realtime limit = 20ms);
     int waiting = 0;
     for (int node = 0; node < rsp_tb_env::num_nodes; node++) begin
       rsp_axis_source source = rsp_tb_env::host_tx(node);
-      moved += rsp_tb_env::host_rx(node).packets.size() + source.sent;
-      waiting += source.queued;
+      moved += rsp_tb_env::host_rx(node).settled_packets() + source.settled_sent();
+      waiting += source.settled_queued();
       for (int port = 0; port < NUM_GMII; port++) begin
         rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
-        moved += phy.received.size() + phy.delivered.size();
-        waiting += phy.queued;
+        moved += phy.settled_received() + phy.settled_delivered();
+        waiting += phy.settled_queued();
       end
     end
     if (moved != last_moved) begin

@@ -197,12 +197,13 @@ task automatic wait_quiet(int node, realtime quiet = 4000, realtime max_ns = 400
   realtime still_since = $realtime;
   int      last_total = -1;
   while ($realtime < limit) begin
-    int total = rsp_tb_env::host_rx(node).packets.size() + rsp_tb_env::host_tx(node).queued;
+    int total = rsp_tb_env::host_rx(node).settled_packets() +
+        rsp_tb_env::host_tx(node).settled_queued();
     rsp_axis_source source = rsp_tb_env::host_tx(node);
     bit busy = source.vif.tvalid === 1'b1;
     for (int p = 0; p < NUM_GMII; p++) begin
       rsp_gmii_phy phy = rsp_tb_env::phy(node, p);
-      total += phy.received.size() + phy.delivered.size() + phy.queued;
+      total += phy.settled_received() + phy.settled_delivered() + phy.settled_queued();
       busy |= phy.vif.tx_en === 1'b1 || phy.vif.line_dv === 1'b1;
     end
     if (total != last_total || busy) begin

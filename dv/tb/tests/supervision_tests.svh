@@ -551,7 +551,7 @@ task automatic test_sup_host_flood();
       // The flood must still be waiting on s_axis at every tick
       #(model.interval() + 100ns);
       for (int round = 0; round < SUP_FLOOD_ROUNDS; round++) begin
-        if (source.queued == 0) starved++;
+        if (source.settled_queued() == 0) starved++;
         #(model.interval());
       end
     end

@@ -127,7 +127,7 @@ task automatic tc_run(int syncs, int flood_every, int held = 0, realtime max_hol
       repeat (2) model_probe.host_send(0, ring_data_frame(RING_GROUP, ring_node_addr(0), 1518), 0);
     ring_phy_send(0, port, tc_sync(i, i % 3 == 1), $urandom_range(100, 12));
     good++;
-    if (rsp_tb_env::phy(0, port).queued > 8) rsp_tb_env::phy(0, port).wait_idle(1ms);
+    if (rsp_tb_env::phy(0, port).settled_queued() > 8) rsp_tb_env::phy(0, port).wait_idle(1ms);
   end
   if (held > 0) begin
     ring_drain(5us);
