@@ -4,6 +4,7 @@ package rsp_model_pkg;
 
   `include "rsp_model_frame.svh"
   `include "rsp_model_clock.svh"
+  `include "rsp_model_servo.svh"
   `include "rsp_model_sup_frame.svh"
   `include "rsp_model_node.svh"
   `include "rsp_model_ptp.svh"

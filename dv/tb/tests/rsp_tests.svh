@@ -30,6 +30,7 @@
 `include "tests/quadbox_tests.svh"
 `include "tests/qb_clock_tests.svh"
 `include "tests/ptp_id_tests.svh"
+`include "tests/servo_reg_tests.svh"
 `include "tests/latency_quadbox_tests.svh"
 `include "tests/quadbox_return_tests.svh"
 `include "tests/reconfig_tests.svh"
@@ -146,6 +147,7 @@ function automatic bit select_test(string name);
     "pdelay_two_responders": rsp_tb_env::budget = 250_000;
     "servo_bad_origin": rsp_tb_env::budget = 150_000;
     "servo_time_set": rsp_tb_env::budget = 1_300_000;
+    "servo_regs": rsp_tb_env::budget = 400_000;
     "reconfig_short": rsp_tb_env::budget = 600_000;
     "reconfig_run": rsp_tb_env::budget = 8_000_000;
     "prp_pair_model": rsp_tb_env::budget = 600_000;
@@ -271,6 +273,7 @@ task automatic run_test(string name);
     "pdelay_two_responders": test_pdelay_two_responders();
     "servo_bad_origin": test_servo_bad_origin();
     "servo_time_set": test_servo_time_set();
+    "servo_regs": test_servo_regs();
     "reconfig_short": test_reconfig_short();
     "reconfig_run": test_reconfig_run();
     "prp_pair_model": test_prp_pair_model();
