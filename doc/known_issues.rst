@@ -30,7 +30,15 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``make test`` fails on the current design, and ``dv/tests/known_issues.txt`` is empty. ``make pnr`` and ``make equiv`` fail, as listed above.
+``make pnr`` and ``make equiv`` fail, as listed above. One test of ``make test`` fails on the current design and is listed in ``dv/tests/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``servo_regs``, seed 1
+     - ``SERVO_OFFSET`` must hold the last combined offset in ns as a signed 32-bit value. An offset used by the phase and rate terms reads as its low 16 bits without sign when it is negative: -1,000 ns reads 64,536 and -299 ns reads 65,236, in nine checks of the run. Positive offsets read right, and so does a negative offset beyond the phase limit (-799 ns with the limit at 500 ns). The slews and ``freq_adj`` that the same offsets gave match the loop rules, so only the register is wrong.
 
 Weaknesses
 ----------
@@ -76,6 +84,10 @@ Weaknesses
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
    * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
      - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). No part of the testbench draws from anything but the seed, but ``ring_drain`` and the host source's ``wait_idle`` can meet a clock edge in one time step, whose order the language leaves open. The cause is not known.
+   * - The step of the first acquisition adds the PTP time that passed between the Sync's receipt and the step, so a slew running then (only possible with ``STEP`` clear at the first Sync, or a software slew before acquisition) moves the stepped time by what the slew added in that span.
+     - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
+   * - A ``SERVO_FREQ_LIMIT`` written below the magnitude of the servo's ``freq_adj`` leaves ``freq_adj`` beyond the limit until the next rate update, and the servo checker (``a_freq_limit``) fails in every cycle of that span.
+     - The servo note clamps ``freq_adj`` only when an offset updates it, and the register table does not say what a lower limit does at once. ``servo_regs`` lowers the limit only while the rate is within it.
    * - Every GMII port has its own ``CLOCK_ID``, but the best-master unit, the generator and the servo use that of port 0 only, so a different value on another port changes only that port's peer delay frames.
      - The identity is committed with each port's set like the node address. IEEE 1588 gives one clock one identity, so software must write the same value to every GMII port.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.

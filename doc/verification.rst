@@ -614,6 +614,10 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 1
      - The servo follows a grandmaster model on both ring ports. One Sync carries an origin 10 µs early, which starts a long slew, and the next reaches port 0 alone and is held for its partner. 2 µs later, with the slew still running, software writes ``TIME_SET``, and no Sync follows. The PTP time right after the set lies within 200 ns above the value written, ``TIME_STATUS`` shows no slew, and over five snapshots up to 120 µs later the PTP time keeps its distance to the residence counter within ±1 ns, so no slew or held sample from before the set moves it. Then, with ``SERVO_WINDOW`` 0, a Sync on the old time scale (a slew of seconds) comes in 80 times, and each time the set lands 0 to 79 core cycles after the Sync ended on the wire, so that over the sweep the set meets the sample at every stage of the servo. After every set the PTP time keeps its distance to the residence counter within ±1 ns over 20 µs and no slew is running.
      - Servo, time set
+   * - ``servo_regs``
+     - 1
+     - A grandmaster model sends one Sync every 25 µs into a switch whose core clock runs at the nominal rate, and the test moves the origin of single Syncs to make offsets that it knows to within 4 ns from a snapshot taken 3 µs before. Each setting is changed in turn, and the loop rules of the servo note in the reference model (``rsp_model_servo``) predict the slew (the PTP time against the residence counter over the Sync), ``SERVO_OFFSET``, ``SERVO_FREQ`` and ``SERVO_LARGE`` at both ends of that range. The settings are ``STEP`` clear (an out-of-range first Sync is slewed, not stepped, and counted as large) and then set (the next Sync steps to within 4 ns), ``SERVO_KP`` 64, 512 and 256 with offsets of 4,000, -1,000 and 1,000 ns, ``SERVO_KI`` 5,000 and 3,000 with shifts 3 and 2 and no phase term, ``SERVO_FREQ_LIMIT`` 20,000,000 reached from both sides (exactly, and the residence counter then gains 0.7276 ns in 40 µs), ``SERVO_PHASE_LIMIT`` 500 ns (800 ns slewed whole either way with the rate left alone, 300 ns through the loop) and 1,000 ns (800 ns through the loop), ``SLEW_RATE`` 0xFFFF and 0x1000 (the slope of a running slew within 0.002 and 0.0001 ns per cycle), and ``SERVO_WINDOW`` 800 cycles (copies on both ring ports 1.2 µs apart are combined, 3.2 µs apart are used alone), 2,000 cycles (3.2 µs apart combined) and 0 (2 µs apart used alone). Port 1's copy carries 600 ns more correction, so a pair shows half of it and two lone copies show all of it.
+     - Servo, Loop and Pairing; Registers, Servo registers
    * - ``ptp_clock_id``
      - 1
      - Ports 0 to 4 get clock identity 00-11-22-33-44-55-66-77 and port 5 keeps zero, and a write of the host port's identity answers with ``PSLVERR``. ``ACTIVE_CLOCK_ID`` of every port reads the committed value. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs: every Pdelay_Req and Pdelay_Resp of the switch carries the port's identity with portNumber port + 1, and port 5 the EUI-64 of its node address. The peer delay frames of ports 2 to 5, whose identity stays, are also checked byte for byte as in the peer delay tests. Right after a request leaves port 0, a commit gives ports 0 and 1 identity 88-99-AA-BB-CC-DD-EE-F0. The exchanges in flight are not lost (``PD_RESP_MISSED`` stays at zero on every port), and every peer delay frame after the commit carries the new identity. With the new identity on every port the node becomes grandmaster on all six ports, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
@@ -649,6 +653,8 @@ Assumptions
 
 - A Sync sample whose grandmaster is not the one in use is dropped before pairing, so the Syncs of a second grandmaster never end the wait of a held sample.
 - Whether ``SERVO_SAMPLES`` counts a combined pair as one sample or two is not stated. The tests check it only where no pair is formed.
+- A sample whose partner does not come within ``SERVO_WINDOW`` is used alone when the window ends, as the servo note says, and is neither dropped nor counted apart. ``servo_regs`` checks this through ``SERVO_PAIRS``, ``SERVO_OFFSET`` and the two slews.
+- The register table does not say whether a new ``SLEW_RATE`` applies to a slew already running, so ``servo_regs`` writes it before the Sync that starts the slew it measures.
 - ``GEN_SYNC_SENT`` and ``GEN_ANNOUNCE_SENT`` are printed but not checked, because the register table does not say whether they count messages or frames per group.
 - The offset is measured against the primary grandmaster's true time throughout the failover, so the 150 ns lead of the backup counts as offset.
 - The ordinary clock section of the interface specification sends a pair's generator frames like host frames with ``TDEST`` of the pair, which in RedBox modes also go to the interlink. We follow the fix of DR7 instead, one frame per MASTER port in that port's format: ``bmc_redbox_gm`` requires the interlink group's frames on the interlink and none of the pair's. The specification should say so.
@@ -971,7 +977,7 @@ The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Twelve single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin`` and ``servo_time_set``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
 Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 
