@@ -34,18 +34,20 @@ class rsp_model_probe;
     return copy;
   endfunction
 
-  // Frames go through the source in the order they were queued. The frame is queued on a falling
-  // clock edge, because an idle source that wakes on a rising edge can lose its first beat.
+  // Frames go through the source in the order they were queued. The frame is queued on the
+  // first falling clock edge after the time step of the call, which the clock may have passed or
+  // not when a caller woken by a delay runs.
   task host_send(int node, rsp_model_frame frame, int dest);
     rsp_tb_pkg::rsp_node switch_model = rsp_tb_pkg::rsp_tb_env::node(node);
     rsp_model_host_frame item = new();
+    realtime called_at = $realtime;
     item.node = node;
     item.dest = dest;
     item.frame = frame.copy();
     item.index = host_count.exists(node) ? host_count[node] : 0;
     host_count[node] = item.index + 1;
     host_frames.push_back(item);
-    @(negedge switch_model.vif.clk);
+    do @(negedge switch_model.vif.clk); while ($realtime == called_at);
     rsp_tb_pkg::rsp_tb_env::host_tx(node).send(frame.data, 4'(dest >= 2 ? dest + 6 : dest));
   endtask
 

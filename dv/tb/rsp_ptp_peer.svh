@@ -105,7 +105,7 @@ class rsp_ptp_peer;
   task watch();
     forever begin
       rsp_tb_pkg::rsp_gmii_phy port_phy = phy();
-      while (scanned < port_phy.received.size()) begin
+      while (scanned < port_phy.settled_received()) begin
         rsp_model_frame frame = rsp_model_probe::from_tb(port_phy.received[scanned]);
         scanned++;
         if (!frame.fcs_ok || !frame.is_ptp() || frame.ptp_msg() != rsp_pkg::PTP_PDELAY_REQ)
