@@ -71,10 +71,10 @@ Resets
   Every reset task of ``rsp_node`` changes its reset on an edge of the reset's own clock and returns in the time step that releases it. A frame queued on a clock edge starts at that edge, so a frame sent right after ``reset_rx`` begins its preamble in the first cycle after the reset.
 
 APB
-  Requests change on the falling edge of the core clock, half a cycle ahead of the edge that samples them, so a test woken on a rising edge cannot race the switch. A transfer called right after a core reset is released has its setup phase sampled on the first edge with ``rst_n`` high.
+  Requests change on the falling edge of the core clock, half a cycle ahead of the edge that samples them, so a test woken on a rising edge cannot race the switch. The setup phase starts on the first falling edge after the time step of the call, also when a delay of the caller ends on a falling edge. A transfer called right after a core reset is released has its setup phase sampled on the first edge with ``rst_n`` high.
 
 Host port
-  The source splits a frame into beats with byte 0 in ``TDATA[7:0]``. It starts no frame in core reset and abandons a frame that a core reset hits, as a host in the same reset would. ``gap_pct`` inserts idle cycles at random. The sink draws ``TREADY`` every cycle with the chance ``ready_pct`` and fails a test when a beat it has not taken changes or is withdrawn. It keeps the status beat of each frame apart from the frame bytes.
+  The source splits a frame into beats with byte 0 in ``TDATA[7:0]``. A frame starts on the first rising edge after the time step of its ``send()``. The source starts no frame in core reset and abandons a frame that a core reset hits, as a host in the same reset would. ``gap_pct`` inserts idle cycles at random. The sink draws ``TREADY`` every cycle with the chance ``ready_pct`` and fails a test when a beat it has not taken changes or is withdrawn. It keeps the status beat of each frame apart from the frame bytes.
 
 PTP peer
   ``rsp_ptp_peer`` plays the PTP port of another clock behind the PHY model of a port that is not cabled to a switch. It answers every Pdelay_Req the switch sends, one-step or two-step, after a random turnaround of 1 to 4 µs, and can send Pdelay_Req of its own. It treats ``cable`` as the delay of both directions: its receive time is the switch's transmit SFD edge plus the cable, and it starts its response on a receive clock edge, so it knows the edge at which the switch will sample the SFD and writes the exact turnaround. Its link delay between the timestamp points of the two clocks is therefore the cable delay itself. A two-step peer writes whole nanoseconds of a PTP time that puts half the request receipts in the last microseconds of a second, and carries the remainders in its correctionFields. It checks that the switch sampled each response's SFD where it placed it. With ``second_every`` set, a second responder on the same link answers every so many requests after the peer, with a turnaround 1 µs off, and with ``stray_follow_up_every`` set a two-step answer's Follow_Up names that responder as its source. The peer keeps the sequenceIds of these exchanges in ``spoiled_seq``.
@@ -91,7 +91,9 @@ Stimulus log
 Stimulus determinism
   A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
 
-  A few polling loops read counts that other testbench threads update on a clock edge, and they can wake in the same time step as that edge (``ring_drain`` every 200 ns, the ``wait_idle`` of the host source). Which of the two runs first is fixed for one build of the simulator, as the runs below show, but the language leaves it open, so another simulator may end such a wait one poll earlier or later.
+  The models change their counts on clock edges, and a poller can wake in the same time step as such an edge (``ring_drain`` every 200 ns, ``wait_quiet``, the waits of the PHY models and host ports, the PTP peer). The language leaves the order of the two processes open. The PHY model, the host source and the host sink therefore keep every count that a poller reads as it stood when the current time step began (``settled_queued()``, ``settled_sent()``, ``settled_packets()``, ``settled_received()``, ``settled_delivered()``, ``settled_sending()`` and ``settled_rx_edge()``), which is what a clocking block gives for its inputs, and the pollers read only these. A model task that must act on a clock edge after its caller's delay (an APB transfer, a host frame, the probe's ``host_send``) takes the first such edge after the time step of the call. A signal of the switch sampled on an edge needs no such care, because the registers of the RTL change by nonblocking assignment, after every process woken by the edge has run.
+
+  Some tests still wait for a clock edge of their own right after a delay (for example the receive-clock waits of the commit sweep tests), which meets the same open order when the delay ends on that edge. They were not changed.
 
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
