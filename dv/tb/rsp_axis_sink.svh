@@ -23,8 +23,8 @@ class rsp_axis_sink;
   endfunction
 
   function void clear();
-    hold();
     packets.delete();
+    held_packets = 0;
   endfunction
 
   // A frame is added on a clock edge, so a poller in the same time step reads the count from

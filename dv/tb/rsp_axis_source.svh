@@ -46,8 +46,8 @@ class rsp_axis_source;
     packet.user = user;
     rsp_tb_stimulus::line($sformatf("n%0d host send dest %0d user %0d len %0d %08x", node, dest,
                                     user, bytes.size(), rsp_tb_stimulus::digest(bytes)));
-    hold();
     queued++;
+    if (held_at == $realtime) held_queued++;
     send_times.push_back($realtime);
     void'(pending.try_put(packet));
   endfunction
@@ -55,7 +55,7 @@ class rsp_axis_source;
   // SETTLED COUNTS
   // run() changes the counts on a clock edge. A poller woken in the same time step reads the
   // counts from before it, so its result does not depend on which process the simulator runs
-  // first.
+  // first. A frame of send() counts at once, because its caller is the one that polls.
   function void hold();
     if (held_at == $realtime) return;
     held_at = $realtime;

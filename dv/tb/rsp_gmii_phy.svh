@@ -97,8 +97,8 @@ class rsp_gmii_phy;
                           "n%0d p%0d send len %0d %08x fcs_bad %0d er_at %0d preamble %0d gap %0d",
                           node, port, frame.data.size(), rsp_tb_stimulus::digest(frame.data),
                           frame.fcs_bad, frame.er_at, frame.preamble, frame.gap));
-    hold();
     queued++;
+    if (held_at == $realtime) held_queued++;
     void'(pending.try_put(frame));
   endfunction
 
@@ -113,16 +113,18 @@ class rsp_gmii_phy;
   endfunction
 
   function void clear();
-    hold();
     received.delete();
     delivered.delete();
+    held_received  = 0;
+    held_delivered = 0;
   endfunction
 
   // SETTLED VALUES
   // The driver, the monitors and the clock change these on clock edges. Another process that
   // reads them in the same time step would see the old or the new value depending on which ran
   // first, so pollers read the value from before the time step instead, as a clocking block
-  // samples its inputs.
+  // samples its inputs. send() and clear() come from the caller, which polls next, so they count
+  // in the settled values at once.
   function void hold();
     if (held_at == $realtime) return;
     held_at = $realtime;
