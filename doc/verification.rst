@@ -71,10 +71,10 @@ Resets
   Every reset task of ``rsp_node`` changes its reset on an edge of the reset's own clock and returns in the time step that releases it. A frame queued on a clock edge starts at that edge, so a frame sent right after ``reset_rx`` begins its preamble in the first cycle after the reset.
 
 APB
-  Requests change on the falling edge of the core clock, half a cycle ahead of the edge that samples them, so a test woken on a rising edge cannot race the switch. A transfer called right after a core reset is released has its setup phase sampled on the first edge with ``rst_n`` high.
+  Requests change on the falling edge of the core clock, half a cycle ahead of the edge that samples them, so a test woken on a rising edge cannot race the switch. The setup phase starts on the first falling edge after the time step of the call, also when a delay of the caller ends on a falling edge. A transfer called right after a core reset is released has its setup phase sampled on the first edge with ``rst_n`` high.
 
 Host port
-  The source splits a frame into beats with byte 0 in ``TDATA[7:0]``. It starts no frame in core reset and abandons a frame that a core reset hits, as a host in the same reset would. ``gap_pct`` inserts idle cycles at random. The sink draws ``TREADY`` every cycle with the chance ``ready_pct`` and fails a test when a beat it has not taken changes or is withdrawn. It keeps the status beat of each frame apart from the frame bytes.
+  The source splits a frame into beats with byte 0 in ``TDATA[7:0]``. A frame starts on the first rising edge after the time step of its ``send()``. The source starts no frame in core reset and abandons a frame that a core reset hits, as a host in the same reset would. ``gap_pct`` inserts idle cycles at random. The sink draws ``TREADY`` every cycle with the chance ``ready_pct`` and fails a test when a beat it has not taken changes or is withdrawn. It keeps the status beat of each frame apart from the frame bytes.
 
 PTP peer
   ``rsp_ptp_peer`` plays the PTP port of another clock behind the PHY model of a port that is not cabled to a switch. It answers every Pdelay_Req the switch sends, one-step or two-step, after a random turnaround of 1 to 4 µs, and can send Pdelay_Req of its own. It treats ``cable`` as the delay of both directions: its receive time is the switch's transmit SFD edge plus the cable, and it starts its response on a receive clock edge, so it knows the edge at which the switch will sample the SFD and writes the exact turnaround. Its link delay between the timestamp points of the two clocks is therefore the cable delay itself. A two-step peer writes whole nanoseconds of a PTP time that puts half the request receipts in the last microseconds of a second, and carries the remainders in its correctionFields. It checks that the switch sampled each response's SFD where it placed it. With ``second_every`` set, a second responder on the same link answers every so many requests after the peer, with a turnaround 1 µs off, and with ``stray_follow_up_every`` set a two-step answer's Follow_Up names that responder as its source. The peer keeps the sequenceIds of these exchanges in ``spoiled_seq``.
@@ -91,7 +91,9 @@ Stimulus log
 Stimulus determinism
   A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
 
-  A few polling loops read counts that other testbench threads update on a clock edge, and they can wake in the same time step as that edge (``ring_drain`` every 200 ns, the ``wait_idle`` of the host source). Which of the two runs first is fixed for one build of the simulator, as the runs below show, but the language leaves it open, so another simulator may end such a wait one poll earlier or later.
+  The models change their counts on clock edges, and a poller can wake in the same time step as such an edge (``ring_drain`` every 200 ns, ``wait_quiet``, the waits of the PHY models and host ports, the PTP peer). The language leaves the order of the two processes open. The PHY model, the host source and the host sink therefore keep every count that a poller reads as it stood when the current time step began (``settled_queued()``, ``settled_sent()``, ``settled_packets()``, ``settled_received()``, ``settled_delivered()``, ``settled_sending()`` and ``settled_rx_edge()``), which is what a clocking block gives for its inputs, and the pollers read only these. A model task that must act on a clock edge after its caller's delay (an APB transfer, a host frame, the probe's ``host_send``) takes the first such edge after the time step of the call. A signal of the switch sampled on an edge needs no such care, because the registers of the RTL change by nonblocking assignment, after every process woken by the edge has run.
+
+  Some tests still wait for a clock edge of their own right after a delay (for example the receive-clock waits of the commit sweep tests), which meets the same open order when the delay ends on that edge. They were not changed.
 
 Adding tests
   A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
@@ -614,6 +616,10 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 1
      - The servo follows a grandmaster model on both ring ports. One Sync carries an origin 10 µs early, which starts a long slew, and the next reaches port 0 alone and is held for its partner. 2 µs later, with the slew still running, software writes ``TIME_SET``, and no Sync follows. The PTP time right after the set lies within 200 ns above the value written, ``TIME_STATUS`` shows no slew, and over five snapshots up to 120 µs later the PTP time keeps its distance to the residence counter within ±1 ns, so no slew or held sample from before the set moves it. Then, with ``SERVO_WINDOW`` 0, a Sync on the old time scale (a slew of seconds) comes in 80 times, and each time the set lands 0 to 79 core cycles after the Sync ended on the wire, so that over the sweep the set meets the sample at every stage of the servo. After every set the PTP time keeps its distance to the residence counter within ±1 ns over 20 µs and no slew is running.
      - Servo, time set
+   * - ``servo_regs``
+     - 1
+     - A grandmaster model sends one Sync every 25 µs into a switch whose core clock runs at the nominal rate, and the test moves the origin of single Syncs to make offsets that it knows to within 4 ns from a snapshot taken 3 µs before. Each setting is changed in turn, and the loop rules of the servo note in the reference model (``rsp_model_servo``) predict the slew (the PTP time against the residence counter over the Sync), ``SERVO_OFFSET``, ``SERVO_FREQ`` and ``SERVO_LARGE`` at both ends of that range. The settings are ``STEP`` clear (an out-of-range first Sync is slewed, not stepped, and counted as large) and then set (the next Sync steps to within 4 ns), ``SERVO_KP`` 64, 512 and 256 with offsets of 4,000, -1,000 and 1,000 ns, ``SERVO_KI`` 5,000 and 3,000 with shifts 3 and 2 and no phase term, ``SERVO_FREQ_LIMIT`` 20,000,000 reached from both sides (exactly, and the residence counter then gains 0.7276 ns in 40 µs), ``SERVO_PHASE_LIMIT`` 500 ns (800 ns slewed whole either way with the rate left alone, 300 ns through the loop) and 1,000 ns (800 ns through the loop), ``SLEW_RATE`` 0xFFFF and 0x1000 (the slope of a running slew within 0.002 and 0.0001 ns per cycle), and ``SERVO_WINDOW`` 800 cycles (copies on both ring ports 1.2 µs apart are combined, 3.2 µs apart are used alone), 2,000 cycles (3.2 µs apart combined) and 0 (2 µs apart used alone). Port 1's copy carries 600 ns more correction, so a pair shows half of it and two lone copies show all of it.
+     - Servo, Loop and Pairing; Registers, Servo registers
    * - ``ptp_clock_id``
      - 1
      - The four words at offsets 0x030 to 0x03C of every port, where revision 2.0 had the clock identity, answer reads and writes with ``PSLVERR`` and read zero. A write of the shadow pair leaves ``ACTIVE_CLOCK_ID`` at zero until ``CLOCK_COMMIT``. A peer on every port (one-step on even, two-step on odd ports, with requests of their own) and peer delay every 20 µs. The node starts with a zero identity, so every port uses the EUI-64 of port 0's node address, and then identity 00-11-22-33-44-55-66-77 and later 88-99-AA-BB-CC-DD-EE-F0 are committed, each once every port has sent its Pdelay_Req and before the answers come back. Every Pdelay_Req and Pdelay_Resp of every port carries the identity of its period with portNumber port + 1 (frames within 2 µs after a commit are not checked), no exchange is lost (``PD_RESP_MISSED`` stays at zero on every port), every peer request is answered and every link delay is valid at the end. With the second identity the node becomes grandmaster on all six ports, ``BMC_GM`` reads that identity, and its Syncs and Announces carry it as sourcePortIdentity and grandmasterIdentity, byte for byte. With ``ANY_GM`` set, three Syncs that carry the node's own identity leave ``SERVO_SAMPLES`` unchanged, and three of another clock add three.
@@ -649,6 +655,8 @@ Assumptions
 
 - A Sync sample whose grandmaster is not the one in use is dropped before pairing, so the Syncs of a second grandmaster never end the wait of a held sample.
 - Whether ``SERVO_SAMPLES`` counts a combined pair as one sample or two is not stated. The tests check it only where no pair is formed.
+- A sample whose partner does not come within ``SERVO_WINDOW`` is used alone when the window ends, as the servo note says, and is neither dropped nor counted apart. ``servo_regs`` checks this through ``SERVO_PAIRS``, ``SERVO_OFFSET`` and the two slews.
+- The register table does not say whether a new ``SLEW_RATE`` applies to a slew already running, so ``servo_regs`` writes it before the Sync that starts the slew it measures.
 - ``GEN_SYNC_SENT`` and ``GEN_ANNOUNCE_SENT`` are printed but not checked, because the register table does not say whether they count messages or frames per group.
 - The offset is measured against the primary grandmaster's true time throughout the failover, so the 150 ns lead of the backup counts as offset.
 - The ordinary clock section of the interface specification sends a pair's generator frames like host frames with ``TDEST`` of the pair, which in RedBox modes also go to the interlink. We follow the fix of DR7 instead, one frame per MASTER port in that port's format: ``bmc_redbox_gm`` requires the interlink group's frames on the interlink and none of the pair's. The specification should say so.
@@ -971,7 +979,7 @@ The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Twelve single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin`` and ``servo_time_set``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
 Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 
