@@ -30,15 +30,7 @@ Missed targets
 Failing tests
 -------------
 
-``make pnr`` and ``make equiv`` fail, as listed above. One test of ``make test`` fails on the current design and is listed in ``dv/tests/known_issues.txt``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failure
-   * - ``servo_regs``, seed 1
-     - ``SERVO_OFFSET`` must hold the last combined offset in ns as a signed 32-bit value. An offset used by the phase and rate terms reads as its low 16 bits without sign when it is negative: -1,000 ns reads 64,536 and -299 ns reads 65,236, in nine checks of the run. Positive offsets read right, and so does a negative offset beyond the phase limit (-799 ns with the limit at 500 ns). The slews and ``freq_adj`` that the same offsets gave match the loop rules, so only the register is wrong.
+No test of ``make test`` fails on the current design, and ``dv/tests/known_issues.txt`` is empty. ``make pnr`` and ``make equiv`` fail, as listed above.
 
 Weaknesses
 ----------
@@ -86,8 +78,6 @@ Weaknesses
      - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). No part of the testbench draws from anything but the seed, but ``ring_drain`` and the host source's ``wait_idle`` can meet a clock edge in one time step, whose order the language leaves open. The cause is not known.
    * - The step of the first acquisition adds the PTP time that passed between the Sync's receipt and the step, so a slew running then (only possible with ``STEP`` clear at the first Sync, or a software slew before acquisition) moves the stepped time by what the slew added in that span.
      - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
-   * - A ``SERVO_FREQ_LIMIT`` written below the magnitude of the servo's ``freq_adj`` leaves ``freq_adj`` beyond the limit until the next rate update, and the servo checker (``a_freq_limit``) fails in every cycle of that span.
-     - The servo note clamps ``freq_adj`` only when an offset updates it, and the register table does not say what a lower limit does at once. ``servo_regs`` lowers the limit only while the rate is within it.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
      - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.

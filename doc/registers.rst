@@ -1160,7 +1160,7 @@ Servo registers
      - LIMIT
      - RW
      - 0xD1B7175
-     - largest magnitude of ``freq_adj`` (200 ppm)
+     - largest magnitude of ``freq_adj`` (200 ppm), a lower value also clamps the present ``freq_adj``
    * - 0x020
      - SERVO_OFFSET
      - 31:0

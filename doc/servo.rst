@@ -71,7 +71,7 @@ Each combined offset *e* is used as follows. *KP*, *KI*, the phase limit and the
    * - otherwise
      - slew by -((e x KP + 2^23) >> 24) ns, and ``freq_adj`` = clamp(``freq_adj`` - (((e x KI) >> 16) << KI_SHIFT), +-``SERVO_FREQ_LIMIT``)
 
-Shifts are arithmetic, so a right shift rounds towards minus infinity, and the phase term is rounded to the nearest nanosecond by the added 2^23. *e* is in ns x 2^16, so *KP* = 256 removes the whole phase error at each sample and *KI* = 1 with ``KI_SHIFT`` = 0 moves the rate by 2^-40 per ns of error. ``SERVO_PHASE_LIMIT`` is at most 32,767 ns, which keeps *e* within 32 bits in the multiplies. A slew of zero is not issued. A new slew replaces the remainder of the previous one, as the time base specifies.
+Shifts are arithmetic, so a right shift rounds towards minus infinity, and the phase term is rounded to the nearest nanosecond by the added 2^23. *e* is in ns x 2^16, so *KP* = 256 removes the whole phase error at each sample and *KI* = 1 with ``KI_SHIFT`` = 0 moves the rate by 2^-40 per ns of error. ``SERVO_PHASE_LIMIT`` is at most 32,767 ns, which keeps *e* within 32 bits in the multiplies. A slew of zero is not issued. A new slew replaces the remainder of the previous one, as the time base specifies. The integrator also clamps ``freq_adj`` between samples, so a write that lowers ``SERVO_FREQ_LIMIT`` below the magnitude of ``freq_adj`` clamps it to the new limit in the second cycle after the servo sees the limit, without waiting for a Sync.
 
 The time base slews in whole nanoseconds, so the phase term leaves an offset of up to half a nanosecond divided by *KP*/256 to the rate term. With *KP* below 256 a small steady offset is never slewed, and only the integrator removes it, so we use *KP* = 256 unless the Sync noise calls for more filtering. The integrator gain per Sync interval *T* is *KI* x 2^``KI_SHIFT`` x 2^-40 x *T* per ns of offset. ``KI_SHIFT`` lets the unit testbench close the loop at Sync intervals of microseconds.
 

@@ -518,6 +518,8 @@ module rsp_servo
   end
 
   // STAGE 12: INTEGRATOR
+  // Between rate updates the rate is clamped to the limit as well, so that a lower
+  // SERVO_FREQ_LIMIT holds from the second cycle after its write.
   logic signed [31:0] freq;
 
   always_ff @(posedge clk) begin
@@ -527,6 +529,10 @@ module rsp_servo
       if (36'(freq) > rate_upper) freq <= rate_limit;
       else if (36'(freq) < rate_lower) freq <= -rate_limit;
       else freq <= freq - rate_delta;
+    end else if (36'(freq) > 36'(rate_limit)) begin
+      freq <= rate_limit;
+    end else if (36'(freq) < -36'(rate_limit)) begin
+      freq <= -rate_limit;
     end
   end
 

@@ -32,16 +32,12 @@ module rsp_servo_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(set_valid && slew_valid));
 
   // RATE WITHIN ITS LIMIT
+  // The limit reaches the integrator through one register, so the rate follows a new limit
+  // from the second cycle.
   a_freq_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) ($signed(
-      freq
-  ) <= $signed(
-      {1'b0, freq_limit}
-  )) && ($signed(
-      freq
-  ) >= -$signed(
-      {1'b0, freq_limit}
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ($signed(freq) <= $signed({1'b0, $past(freq_limit, 2)})) &&
+                   ($signed(freq) >= -$signed({1'b0, $past(freq_limit, 2)})));
 
   // PAIRING
   a_held_age :

@@ -672,6 +672,23 @@ module tb;
     end
   endtask
 
+  // A lower rate limit clamps the rate at once, without a Sync.
+  task automatic test_limit_lower();
+    longint rate_in;
+    longint limit;
+    rate_in = longint'(freq);
+    limit = (rate_in < 0 ? -rate_in : rate_in) / 2;
+    check(limit > 1000, $sformatf("rate %0d to clamp before the limit change", rate_in));
+    cfg.freq_limit = 31'(limit);
+    repeat (3) @(negedge clk);
+    check(longint'(freq) == (rate_in < 0 ? -limit : limit), $sformatf(
+          "rate %0d clamped to %0d by a lower limit, expected %0d", rate_in, freq,
+          rate_in < 0 ? -limit : limit));
+    cfg.freq_limit = 31'(FreqLimit);
+    repeat (Interval) @(negedge clk);
+    check(longint'(freq) == (rate_in < 0 ? -limit : limit), "a raised limit leaves the rate");
+  endtask
+
   initial begin
     string dump;
     if ($value$plusargs("dump=%s", dump)) begin
@@ -691,6 +708,7 @@ module tb;
     check(got_steps == exp_steps, $sformatf("%0d steps, expected %0d", got_steps, exp_steps));
     if (dump_fd != 0) $fclose(dump_fd);
     dump_fd = 0;
+    test_limit_lower();
     foreach (FirstGaps[index]) begin
       test_first_pair(0, FirstGaps[index], 0);
       test_first_pair(1, FirstGaps[index], 0);
