@@ -91,7 +91,7 @@ Stimulus log
 Stimulus determinism
   A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
 
-  The models change their counts on clock edges, and a poller can wake in the same time step as such an edge (``ring_drain`` every 200 ns, ``wait_quiet``, the waits of the PHY models and host ports, the PTP peer). The language leaves the order of the two processes open. The PHY model, the host source and the host sink therefore keep every count that a poller reads as it stood when the current time step began (``settled_queued()``, ``settled_sent()``, ``settled_packets()``, ``settled_received()``, ``settled_delivered()``, ``settled_sending()`` and ``settled_rx_edge()``), which is what a clocking block gives for its inputs, and the pollers read only these. A model task that must act on a clock edge after its caller's delay (an APB transfer, a host frame, the probe's ``host_send``) takes the first such edge after the time step of the call. A signal of the switch sampled on an edge needs no such care, because the registers of the RTL change by nonblocking assignment, after every process woken by the edge has run.
+  The models change their counts on clock edges, and a poller can wake in the same time step as such an edge (``ring_drain`` every 200 ns, ``wait_quiet``, the waits of the PHY models and host ports, the PTP peer). The language leaves the order of the two processes open. The PHY model, the host source and the host sink therefore keep every count that a poller reads as it stood when the current time step began (``settled_queued()``, ``settled_sent()``, ``settled_packets()``, ``settled_received()``, ``settled_delivered()``, ``settled_sending()`` and ``settled_rx_edge()``), which is what a clocking block gives for its inputs, and the pollers read only these. A frame queued by ``send()`` and the lists emptied by ``clear()`` count at once, because the caller is the process that polls next. A model task that must act on a clock edge after its caller's delay (an APB transfer, a host frame, the probe's ``host_send``) takes the first such edge after the time step of the call. A signal of the switch sampled on an edge needs no such care, because the registers of the RTL change by nonblocking assignment, after every process woken by the edge has run.
 
   Some tests still wait for a clock edge of their own right after a delay (for example the receive-clock waits of the commit sweep tests), which meets the same open order when the delay ends on that edge. They were not changed.
 
@@ -140,8 +140,18 @@ We compared the stimulus logs of runs that must draw alike. Where two folders ar
      - one worktree, the run of ``make reconfig`` and a rerun after the delivery model and the load line had changed, at different loads of the machine
      - all lines (6,246 to 7,065 per seed) and the 48 pcap files of each seed
      - identical
+   * - ``quadbox_commit``, seed 1, testbench with settled counts in the models and the first edge after the time step for APB transfers and host source frames
+     - two clones made by ``compare_checkouts.py``, paths of 25 and 99 characters, on a machine with a load average of 36 to 60
+     - all 934 lines and the 84 pcap files
+     - identical, and both runs pass (622 s and 584 s). The first commit of the box finished at 133.5 µs, as in the runs before the change
+   * - ``quadbox_commit``, seed 1, the final testbench, which also gives the probe's ``host_send`` the first edge after the time step, scans the PTP peer's requests by the settled count and counts a caller's own ``send()`` at once
+     - two clones made by ``compare_checkouts.py``, paths of 25 and 99 characters, load average 36 to 60
+     - all 934 lines and the 84 pcap files
+     - identical, and both runs pass (1,648 s and 1,592 s on the loaded machine). The first commit of the box finished at 133.496 µs, 7.5 ns later than before, because a ``host_send`` whose call met a falling edge now takes the next one. A comparison in between, before a caller's own ``send()`` counted at once, was identical too
 
-The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced. No part of the testbench draws from anything but the seed, and neither the path, the simulator cache, the load of the machine nor the number of simulator threads changed a run above. The cause of that run is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
+The earlier run in which the first commit of ``quadbox_commit`` finished at 142.7 µs was not reproduced. No part of the testbench draws from anything but the seed, and neither the path, the simulator cache, the load of the machine nor the number of simulator threads changed a run above. The places where the testbench met a clock edge in an order the language leaves open are removed (section Top-level testbench, Stimulus determinism), but every run above used one build of the simulator, whose order was fixed before too, so these comparisons cannot show whether one of those places caused that run. Its cause is therefore not known. With ``stimulus.log`` in every run folder, a run that departs from another can now be compared line by line to the first stimulus that differs.
+
+After the change we ran these top-level tests on the final testbench, each with its seed of the test list: ``apb_regs``, ``host_ring_host``, ``ring_host_traffic``, ``ring_sync``, ``dup_close_copies``, ``quadbox_smoke``, ``redbox_san_ring``, ``commit_every_tx_cycle``, ``servo_time_set``, ``ptp_clock_id``, ``tc_sync_check``, ``oc_first_pair``, ``pdelay_peers``, ``pdelay_lost``, ``pdelay_two_responders``, ``host_backpressure``, ``host_errors``, ``reset_rx``, ``reset_tx``, ``reset_core``, ``ring_seq_wrap``, ``ring_corrupt_short``, ``ring_corrupt_header``, ``ring_line_rate``, ``ring_queue_credit``, ``latency_idle_quick``, ``latency_load_quick``, ``step_both_copies``, ``step_port_out``, ``step_lost_follow_up``, ``review_seq_counter``, ``review_reset_core``, ``review_host_rate``, ``review_commit_sweep``, ``redbox_smoke``, ``redbox_dr4``, ``sup_smoke``, ``sup_host_flood``, ``prp_basic``, ``gen_two_step_smoke``, ``bmc_storm``, ``quadbox_return``, ``quadbox_park`` and ``servo_bad_origin``, 44 in all (``make test-only`` with two and one job slots). All passed, and ``servo_regs`` failed only on ``SERVO_OFFSET`` (Known issues, section Failing tests). One run between the two comparisons above, in which a caller's own ``send()`` did not yet count at once, failed ``ptp_clock_id``: the PTP peer waited for its response to leave, saw the count from before its own ``send()`` and checked the response before it was on the line.
 
 Top-level tests
 ---------------
@@ -618,7 +628,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Servo, time set
    * - ``servo_regs``
      - 1
-     - A grandmaster model sends one Sync every 25 µs into a switch whose core clock runs at the nominal rate, and the test moves the origin of single Syncs to make offsets that it knows to within 4 ns from a snapshot taken 3 µs before. Each setting is changed in turn, and the loop rules of the servo note in the reference model (``rsp_model_servo``) predict the slew (the PTP time against the residence counter over the Sync), ``SERVO_OFFSET``, ``SERVO_FREQ`` and ``SERVO_LARGE`` at both ends of that range. The settings are ``STEP`` clear (an out-of-range first Sync is slewed, not stepped, and counted as large) and then set (the next Sync steps to within 4 ns), ``SERVO_KP`` 64, 512 and 256 with offsets of 4,000, -1,000 and 1,000 ns, ``SERVO_KI`` 5,000 and 3,000 with shifts 3 and 2 and no phase term, ``SERVO_FREQ_LIMIT`` 20,000,000 reached from both sides (exactly, and the residence counter then gains 0.7276 ns in 40 µs), ``SERVO_PHASE_LIMIT`` 500 ns (800 ns slewed whole either way with the rate left alone, 300 ns through the loop) and 1,000 ns (800 ns through the loop), ``SLEW_RATE`` 0xFFFF and 0x1000 (the slope of a running slew within 0.002 and 0.0001 ns per cycle), and ``SERVO_WINDOW`` 800 cycles (copies on both ring ports 1.2 µs apart are combined, 3.2 µs apart are used alone), 2,000 cycles (3.2 µs apart combined) and 0 (2 µs apart used alone). Port 1's copy carries 600 ns more correction, so a pair shows half of it and two lone copies show all of it.
+     - A grandmaster model sends one Sync every 25 µs into a switch whose core clock runs at the nominal rate, and the test moves the origin of single Syncs to make offsets that it knows to within 4 ns from a snapshot taken 3 µs before. Each setting is changed in turn, and the loop rules of the servo note in the reference model (``rsp_model_servo``) predict the slew (the PTP time against the residence counter over the Sync), ``SERVO_OFFSET``, ``SERVO_FREQ`` and ``SERVO_LARGE`` at both ends of that range. The settings are ``STEP`` clear (an out-of-range first Sync is slewed, not stepped, and counted as large) and then set (the next Sync steps to within 4 ns), ``SERVO_KP`` 64, 512 and 256 with offsets of 4,000, -1,000 and 1,000 ns, ``SERVO_KI`` 5,000 and 3,000 with shifts 3 and 2 and no phase term, ``SERVO_FREQ_LIMIT`` 20,000,000 reached from both sides (exactly, and the residence counter then gains 20,000,000 x 2^-40 of the elapsed time within 0.01 ns, 0.728 ns over the 40 µs between two snapshots), ``SERVO_PHASE_LIMIT`` 500 ns (800 ns slewed whole either way with the rate left alone, 300 ns through the loop) and 1,000 ns (800 ns through the loop), ``SLEW_RATE`` 0xFFFF and 0x1000 (the slope of a running slew within 0.002 and 0.0001 ns per cycle), and ``SERVO_WINDOW`` 800 cycles (copies on both ring ports 1.2 µs apart are combined, 3.2 µs apart are used alone), 2,000 cycles (3.2 µs apart combined) and 0 (2 µs apart used alone). Port 1's copy carries 600 ns more correction, so a pair shows half of it and two lone copies show all of it.
      - Servo, Loop and Pairing; Registers, Servo registers
    * - ``ptp_clock_id``
      - 1
