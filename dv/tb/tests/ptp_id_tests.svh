@@ -481,13 +481,13 @@ task automatic servo_set_sweep(rsp_model_pkg::rsp_model_gm gm, rsp_model_pkg::rs
     longint drift;
     realtime sent_at = $realtime;
     rsp_model_pkg::rsp_model_frame sync = gm.sync(sent_at);
-    int seen = phy.delivered.size();
+    int seen = phy.settled_delivered();
     bit [31:0] status;
     apb.write_ok(REG_SET_NS, 32'(delay * 1000));
     fork
       clock_deliver(ring, sync, sent_at, 0, no_hops, gm.hsr_seq++);
     join_none
-    while (phy.delivered.size() == seen) @(posedge sw.vif.clk);
+    while (phy.settled_delivered() == seen) @(posedge sw.vif.clk);
     repeat (delay) @(posedge sw.vif.clk);
     apb.write_ok(REG_TIME_SET, 32'h1);
     snapshot_both(0, res_ns[0], ptp_ns[0]);
