@@ -201,10 +201,11 @@ MACRO_MODELS = $(sort $(wildcard syn/models/*.sv))
 RTL_PACKAGES = $(shell grep -E '_pkg\.sv$$' $(TOP_F))
 NETLIST_SOURCES = $(RTL_PACKAGES) $(CELL_MODELS) $(MACRO_MODELS) $(LAYOUT_NETLIST)
 
-# The cover-point collectors bind to signals inside rsp_top that a flat netlist no longer has.
+# The cover-point collectors and the generator time check bind to signals inside the
+# design that a flat netlist no longer has.
 netlist-test: $(LAYOUT_NETLIST)
 	mkdir -p $(BUILD)/netlist
-	grep -v 'rsp_cov_' $(TB_F) > $(BUILD)/netlist/tb.f
+	grep -v -e 'rsp_cov_' -e 'rsp_gen_time_check' $(TB_F) > $(BUILD)/netlist/tb.f
 	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) -f $(BUILD)/netlist/tb.f --top tb_top -GNUM_NODES=$(NETLIST_NODES) +test=$(NETLIST_TEST) \
 		+seed=$(NETLIST_SEED) --seed $(NETLIST_SEED) +rundir=$(BUILD)/netlist/$(NETLIST_TEST) \
 		| tee $(BUILD)/netlist/$(NETLIST_TEST).log

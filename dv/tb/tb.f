@@ -10,4 +10,5 @@ dv/tb/rsp_switch_harness.sv
 dv/tb/rsp_cov_top.sv
 dv/tb/rsp_cov_fwd.sv
 dv/tb/rsp_cov_dupdisc.sv
+dv/tb/rsp_gen_time_check.sv
 dv/tb/tb_top.sv
