@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -155,8 +156,7 @@ def make_copy(row, build):
 
 def builds(copy):
     proc = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/rsp_top.f",
-         "-f", "rtl/rsp_chk.f", "--top-module", "rsp_top"],
+        ["slang", "--quiet", "-f", "rtl/rsp_top.f", "-f", "rtl/rsp_chk.f", "--top", "rsp_top"],
         cwd=copy, capture_output=True, text=True)
     return proc.returncode == 0
 
@@ -205,13 +205,20 @@ def test_row(row, test, build, timeout):
     return f"error running the test: {last_line(output)}"
 
 
+def cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def run_row(row, build, proved, args):
+    """Runs in a worker process of its own, so that the CPU time of its children is the row's."""
     start = time.time()
+    cpu = cpu_seconds()
     if row["id"] in proved:
         outcome = prove_row(row, build, args.proof_timeout)
     else:
         outcome = test_row(row, row["run_test"], build, args.timeout)
-    return row, outcome, time.time() - start
+    return row, outcome, time.time() - start, cpu_seconds() - cpu
 
 
 def main():
@@ -262,16 +269,18 @@ def main():
     bad = []
     killed = 0
     start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    total_cpu = 0.0
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_row, row, build, proved, args) for row in selected]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, elapsed = future.result()
+            row, outcome, elapsed, cpu = future.result()
+            total_cpu += cpu
             waived = row["id"] in waivers and outcome not in PASSED
             test = row["test"]
             if row["run_test"] != test:
                 test = f"{row['run_test']} (drawn {test})"
             print(f"m{row['id']:>3} {row['unit']:14} {row['file']}:{row['line']} "
-                  f"{row['operator']:16} {test:20} {elapsed:6.0f} s  {outcome}"
+                  f"{row['operator']:16} {test:20} {elapsed:6.0f} s {cpu:6.0f} s cpu  {outcome}"
                   + (f" (waived: {waivers[row['id']]})" if waived else ""),
                   flush=True)
             times[row["id"]] = elapsed
@@ -284,7 +293,7 @@ def main():
     if skipped and not args.all and not args.only:
         print("not run, units not in enabled.txt: " + " ".join(skipped))
     print(f"mutants: {killed} killed or proved equivalent of {len(selected)} run "
-          f"in {time.time() - start:.0f} s with {args.jobs} jobs")
+          f"in {time.time() - start:.0f} s with {args.jobs} jobs, {total_cpu:.0f} CPU seconds")
     print(f"{killed} passed, {len(bad)} failed")
     return 1 if bad else 0
 
