@@ -194,6 +194,11 @@ def test_row(row, test, build, timeout):
             cwd=copy, env=env, capture_output=True, text=True, timeout=timeout + 60)
     except subprocess.TimeoutExpired:
         return "survived (wall-clock limit, no kill)"
+    finally:
+        # Keep the test logs only; a copy's simulator cache takes about 300 MB
+        for path in copy_build.glob("*"):
+            if path.is_dir() and path.name != "tests":
+                shutil.rmtree(path, ignore_errors=True)
     output = proc.stdout + proc.stderr
     logs = "".join(path.read_text() for path in (copy_build / "tests").glob("*.log"))
     if "wall-clock limit" in logs:
