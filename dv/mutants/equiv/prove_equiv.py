@@ -31,6 +31,13 @@ PROOFS = {
         "rtl/common/rsp_pkg.sv",
         "rtl/classifier/rsp_classifier_ptp.sv",
     ]),
+    "42": ("eq_tagger", [
+        "rtl/common/rsp_pkg.sv",
+        "rtl/common/rsp_stream_if.sv",
+        "rtl/common/rsp_sync_fifo.sv",
+        "rtl/tagger/rsp_tagger.sv",
+        "dv/mutants/equiv/eq_tagger.sv",
+    ]),
     "58": ("rsp_csr_counters", [
         "rtl/common/rsp_pkg.sv",
         "rtl/csr/rsp_reg_pkg.sv",
@@ -47,25 +54,47 @@ UNMATCHED = {
     # only loads the limit with the zero that it already holds after a take. The
     # shell's start flag was left out with them when the proof passed.
     "50": ["started", "u_rd.writer_active", "u_rd.chase"],
+    # The VLAN LSDU size differs after a frame whose tag or trailer is removed. The
+    # frame plan, the tag bounds and the output word count stay inside the partition
+    # of the output lanes, so that the proof sees that no tag or trailer byte is sent
+    # while the size differs.
+    "42": [f"u_tagger.{name}" for name in (
+        "plan_lsdu_vlan", "lsdu_vlan", "lsdu", "tag_byte", "trailer_byte",
+        "out_pick", "pad_pick", "plan_pad_end", "plan_out_len", "insert_tag",
+        "head_at_tag", "head_end", "pad_end", "out_len", "head_pos_plain",
+        "head_pos_vlan", "tag_end_plain", "tag_end_vlan", "head_pos", "tag_end",
+        "out_idx")],
 }
 
+SAT = "[strategy sat]\nuse sat\ndepth 2\n\n"
 SBY = "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n"
 PDR = "[partition *]\nmerge *\n\n[strategy pdr]\nuse sby\nengine abc pdr\n"
 
 # Rows whose partitions are merged net by net, so that the bits of one vector are
 # proved together. The proxy table has 3,186 partitions of one bit otherwise, and
-# the counter block 1,160.
-BY_NET = {"44", "58"}
+# the counter block 1,160. Each matched net is merged with itself (\0 is the whole
+# name that * matched), so no first run is needed to list the nets.
+BY_NET = {"42", "44", "58"}
+BY_NET_MERGE = "\n[partition *]\nmerge * \\0\n"
+
+# Rows whose flops all start at zero in both designs. The tagger's frame plan has no
+# reset, and the same start state keeps the unmatched plan registers alike until
+# the first frame loads them.
+ZERO_START = {"42"}
 
 # The classifier parser has no state, so one merged partition is proved at once.
-# The sequential units keep the partitions cut at their matched registers. The
-# reader is proved from reset in one merged partition, where PDR finds the
-# invariant over its registers that induction at a fixed depth lacks.
+# The sequential units keep the partitions cut at their matched registers. Each
+# partition first tries induction in one Yosys process (sat), which proves nearly
+# all of them in a fraction of the time that an sby run takes, and falls back to
+# sby. The reader is proved from reset in one merged partition, where PDR finds the
+# invariant over its registers that induction at a fixed depth lacks. The tagger's
+# output lanes need PDR as well, without X modelling since its flops start at zero.
 STRATEGY = {
-    "44": SBY,
+    "42": SAT + "[strategy pdr]\nuse sby\nxprop off\nengine abc pdr\n",
+    "44": SAT + SBY,
     "50": PDR,
     "56": "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 2\n",
-    "58": SBY,
+    "58": SAT + SBY,
 }
 
 
@@ -92,9 +121,10 @@ def make_gate(row, folder):
     return gate
 
 
-def design_script(top, files):
+def design_script(top, files, zero_start):
     names = " ".join(str(f) for f in files)
-    return f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt -fast\nopt_clean\n"
+    script = f"read_slang --top {top} {names}\nprep -top {top}\nmemory_map\nopt -fast\nopt_clean\n"
+    return script + ("setundef -zero -init\n" if zero_start else "")
 
 
 def match_section(row_id):
@@ -105,16 +135,8 @@ def match_section(row_id):
     return "[match *]\n" + "\n".join(lines) + "\n\n"
 
 
-def net_merges(run):
-    names = [line.split()[1] for line in (run / "matched.ids").read_text().splitlines()
-             if line and not line.startswith("#")]
-    return "[partition *]\n" + "".join(f"merge {name} {name}\n" for name in names) + "\n"
-
-
-def run_eqy(config, run, jobs, setup=False):
+def run_eqy(config, run, jobs):
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(run), str(config)]
-    if setup:
-        command.insert(1, "-m")
     return subprocess.run(command, capture_output=True, text=True)
 
 
@@ -143,22 +165,15 @@ def main():
     gate_files = [gate if name == row["file"] else ROOT / name for name in sources]
     config = folder / "equiv.eqy"
     run = folder / "run"
-    text = ("[gold]\n" + design_script(top, gold_files) + "\n"
-            "[gate]\n" + design_script(top, gate_files) + "\n"
-            + match_section(args.row) + STRATEGY[args.row])
+    zero_start = args.row in ZERO_START
+    text = ("[gold]\n" + design_script(top, gold_files, zero_start) + "\n"
+            "[gate]\n" + design_script(top, gate_files, zero_start) + "\n"
+            + match_section(args.row) + STRATEGY[args.row]
+            + (BY_NET_MERGE if args.row in BY_NET else ""))
     config.write_text(text)
 
-    # The matched nets are known only once eqy has read both designs
-    output = ""
-    proc = None
-    if args.row in BY_NET:
-        proc = run_eqy(config, run, args.jobs, setup=True)
-        output += proc.stdout + proc.stderr
-        if proc.returncode == 0:
-            config.write_text(text + "\n" + net_merges(run))
-    if proc is None or proc.returncode == 0:
-        proc = run_eqy(config, run, args.jobs)
-        output += proc.stdout + proc.stderr
+    proc = run_eqy(config, run, args.jobs)
+    output = proc.stdout + proc.stderr
     (folder / "eqy.log").write_text(output)
     if proc.returncode != 0 or "Successfully proved designs equivalent" not in output:
         tail = "\n".join(output.splitlines()[-20:])
