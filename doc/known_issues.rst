@@ -24,8 +24,6 @@ Missed targets
      - Two attempts at the whole-top layout were made, and ``make pnr`` fails on both. The first (on the RTL before the depth-path fixes and the proxy table in RAM, 444,491 cells, 143 macros, 2 um macro halo) met setup with +70 ps after global routing and missed hold by 0.06 ps, then ended detailed routing with 4,329 router DRC violations, and on the routed layout with placement wire estimates the fast corner missed hold by up to 14.3 ps. The second (this tree's RTL, 442,750 cells, 151 macros, a 6 um halo at the pin sides, 45 % utilization and a 20 ps hold repair margin) met setup after global routing with +19.1 ps at WC on the core clock (403 MHz) and +3,062 ps or more on the GMII clocks, and missed hold at BC by 10.8 to 13.9 ps on every clock (24,671 endpoints) on registers' own enable loops, because the SDC's 50 ps clock uncertainty also applies to hold and both hold repairs stopped at the flow's buffer limit after 251,607 buffers. Detailed routing ended after 90 minutes on four cores with 8,087 violations and unrouted nets, 8,075 of them at the pin edges of the ``fakeregfile_128x64`` macros, where the abstract's M4 pins sit between the macro's own M4 power rails, so the wider channels did not remove them. Extraction and the sign-off report were reached in neither run. The miss stands with the best figures of the two: setup +70 ps, hold -13.9 ps at BC after global routing, 4,329 router DRC violations. No layout unit by unit was run.
    * - equivalence of the netlists with the RTL
      - The difference that ``make equiv`` found at a macro pin of the queue's pool RAM came from synthesis making unreset registers into constants (``u_queue`` ``in_entry``), and synthesis now keeps them (a small design with the same register then proves equal in reset mode). On the netlist of this tree the whole-top check gave no answer in two runs (90 minutes on one thread, 65 minutes on four threads, exit 2), and no routed netlist exists, so the check does not pass. No proof unit by unit was run.
-   * - every enabled mutant killed, every part of the design with rows in CI
-     - Rows 42 (tagger) and 63 (top level) survive their tests and have no passing equivalence proof, so their parts are left out of ``dv/mutants/enabled.txt``. Row 42 changes a length that is only picked for formats that insert no tag or trailer, and row 63 the receive time of the node's own supervision frames, which only PTP frames and frames delivered to the host show, so both may leave every output unchanged, but no proof of either has passed. Row 61 is run against ``reset_rx`` through ``dv/mutants/new_tests.txt`` and is killed, so the shared wrappers of ``rtl/common`` are enabled. Rows 44, 50, 56 and 58 are proved equivalent and run as proofs in ``make mutants``. The last full ``make mutants NPROC=2`` took 2,855 s on a loaded machine, above the half hour that CI aims at.
 
 Failing tests
 -------------
@@ -88,3 +86,9 @@ Weaknesses
      - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period, and the layout after global routing met the core clock with +19.1 ps.
    * - Hold at the fast corner is not timed through the XOR and XNOR cells, whose fast-corner library has no input-to-output arcs.
      - The layout run warns about the missing arcs. No other library of the fast corner is on the machine.
+   * - Mutant row 63 is caught only by the testbench's generator time check at the host adapter's output to the host classifier, not at a port of the switch.
+     - The fault gives the node's own supervision frames a receive time of zero, which only the transparent clock (for PTP event frames) and the host (for frames delivered to it) read, so no output changes. A proof would have to hold the whole switch, because the time crosses the buffer and the queues in the frame's metadata word.
+   * - The equivalence proof of mutant row 42 starts both designs with every flop at zero, not from every pair of equal states.
+     - The tagger's frame plan has no reset, and eqy otherwise gives the plan registers that are left out of the matching different start values in the two designs. The plan is loaded at every frame start before any byte of the frame is sent.
+   * - Mutant rows 9 and 41 are the same fault on the same line of the tagger.
+     - Row 9 was taken out of the table while its line still existed, the next draw of the tagger took that line again as row 41, and row 9 was then put back with its old number. Both rows run.

@@ -24,6 +24,8 @@ The top module is ``tb_top``, built from the file list ``dv/tb/tb.f``. It instan
 
 A failed check reports with ``$error`` and is counted. At its end a test prints ``TEST NAME PASSED`` or ``TEST NAME FAILED`` and, when it failed, ends with ``$fatal``. A watchdog on the core clock of node 0 fails every test that runs past its cycle budget. A bound assertion of the design that fails makes the simulator exit with an error even when the test's own checks pass, and the test then counts as failed.
 
+The testbench also binds a generator time check (``rsp_gen_time_check``) into the host adapter of every switch. The host design note gives a generator frame the time at which the local mux took its first word, unless the generator hands over a receive time of its own, and only peer delay does (for a Pdelay_Resp). The check notes both counters of the time base in the cycle in which the mux takes the first word of an Announce, Sync, Follow_Up or supervision frame, and it fails the test when the frame reaches the host classifier with another receive time. It prints the number of frames it checked at the end of every run.
+
 The testbench runs in the simulator and in Verilator (``--binary --timing --assert``). Verilator stops at the first ``$error`` unless the run gets ``+verilator+error+limit+N``, so in Verilator the verdict line is printed at the first failure.
 
 Models and their use
@@ -1320,12 +1322,14 @@ The first runs of the other harnesses failed on environments that the specificat
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line RTL faults drawn with ``shuf`` across the units, half of them in control logic, each with its old text, its new text and the test that should catch it. No fault is ever a switch in the product. ``make mutants`` applies each row whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder, checks that the copy elaborates (slang on the shipped build with the checkers), and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy, and a failure of the testbench's cycle watchdog counts. A copy that does not elaborate and a test that runs out of wall time are not kills. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row. At most two surviving rows may be waived, each with its reason in ``dv/mutants/waivers.txt``.
+
+The table is committed before a row runs. A row leaves it only when its line is gone or the copy does not build, and later draws only add rows. ``make mutants-relocate`` follows a row whose line moved.
 
 Runs
 ~~~~
 
-The tests and the proofs of the rows share one pool of ``NPROC`` jobs. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 7,200 s, and a row that runs out of time fails.
+The tests and the proofs of the rows share one pool of ``NPROC`` jobs, and each row runs in a worker process of its own, so that the report gives its CPU seconds beside its wall time. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 7,200 s, and a row that runs out of time fails.
 
 ``ONLY`` picks rows by number or by unit, whether enabled or not::
 
@@ -1351,6 +1355,12 @@ A row keeps the test that the draw gave it, and the table is never edited by han
      - ``host_ring_host``
      - ``reset_rx``
      - The drawn test resets neither side of a MAC's FIFO while the other runs. Each receive reset of ``reset_rx`` comes under traffic and flushes the read side of port 0's receive FIFO.
+   * - 63
+     - ``host_ring_host``
+     - ``sup_smoke``
+     - The drawn test sends no supervision frame. ``sup_smoke`` does, and the generator time check (section Testbench) fails when a supervision frame reaches the host classifier with a receive time other than the time at which the mux took its first word.
+
+Row 63 changes no output of the switch. Its fault gives supervision frames a receive time of zero, which only the transparent clock (for PTP event frames) and the host (for frames delivered to it) would read, and a node's own supervision frames are neither. The test catches it at the host adapter's output, whose receive time the host design note specifies.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1359,11 +1369,12 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
 
    python3 dv/mutants/equiv/prove_equiv.py 56
 
-Each proof uses one of three strategies:
+The proofs use these strategies:
 
 - The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy.
-- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2. Their partitions are merged net by net, so that the bits of one vector are proved together. The prover reads the matched nets from a first eqy run that only sets up the partitions. One partition per bit gave the proxy table 3,186 partitions, of which 908 took about 20 minutes with two jobs, and the counter block 1,160.
+- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers, merged net by net so that the bits of one vector are proved together. Each partition is tried first with the ``sat`` strategy (induction at depth 2 in one Yosys process) and then, if that gives no answer, with ``sby`` at depth 2. ``sat`` proves every partition of both. The proxy table has 676 partitions and the counter block 288, and one ``sby`` run per partition took 20 to 40 minutes for the proxy table.
 - The buffer reader is proved in one merged partition with ``abc pdr``, from a reset on the first edge that its shell (``eq_bufmgr_rd.sv``) applies. The nets of the writer chase differ between the two designs and are left out of the matching, so only the outputs and the other matched nets are compared.
+- The tagger is proved in its shell ``eq_tagger.sv``, which also resets it on the first edge, with every flop of both designs starting at zero because the frame plan has no reset. The VLAN LSDU size register itself differs, so it is left out of the matching together with the frame plan, the tag and trailer bounds and the output word count. These then stay inside the partition of the output lanes, where ``abc pdr`` (without X modelling) finds that no tag or trailer byte leaves while the size differs. The other 75 partitions are proved by ``sat``.
 
 .. list-table::
    :header-rows: 1
@@ -1372,6 +1383,10 @@ Each proof uses one of three strategies:
      - Unit
      - Fault
      - Why no output can change
+   * - 42
+     - tagger
+     - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
+     - that length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and whose trailer range is empty, so the VLAN LSDU size of such a frame is never sent
    * - 44
      - proxy
      - the ``queue_lost`` loop runs to ``LearnDepth``
@@ -1389,72 +1404,76 @@ Each proof uses one of three strategies:
      - the read select loop runs to ``NUM_COUNTERS``
      - the extra pass tests ``slot_hit`` one past its last counter, which does not exist, so it never selects
 
-To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different. Row 50 failed in its first cycle, before any reset, while ``writer_active`` and ``chase`` were still matched, because the two designs may differ there before the reader is reset.
+To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different. Row 50 failed in its first cycle, before any reset, while ``writer_active`` and ``chase`` were still matched, because the two designs may differ there before the reader is reset. Row 42's setup was run with a fault that does reach the wire planted in place of the row (the VLAN LSDU size of a frame that gets a tag less 17 instead of 18), and ``sat`` found the output lanes different within seconds.
 
 Results
 ~~~~~~~
 
-The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on a shared machine with a load average near 40 on eight cores, and another proof ran beside it. It killed or proved 48 rows, and the two waived rows survived as expected. The rows of the tagger, the proxy table, the shared wrappers and the top level were not in it, because the proxy table was enabled only after its proof passed and the others are not enabled. The proofs took:
+The last full ``make mutants NPROC=3`` ran all 59 enabled rows, among them rows 2 and 9, which are back at their current lines, the tagger's rows and row 63. It killed 52 rows, proved 5 equivalent and found only the two waived rows surviving. It took 1,288 s of wall time on a machine that other jobs kept at a load average of 30 to 50 on eight cores, and the rows used 1,769 CPU seconds. That is under 600 s of work for each of the three slots, and the longest row took 390 CPU seconds, so the step should fit in about ten minutes when each of its slots has a core to itself. We have not measured it on a quiet machine. On the loaded one most rows took two to three times their CPU time.
 
 .. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Count
+     - Wall time
+     - CPU time
+   * - equivalence proofs (rows 42, 44, 50, 56, 58)
+     - 5
+     - 2,711 s
+     - 1,089 s
+   * - tests
+     - 54
+     - 1,109 s
+     - 681 s
+   * - all
+     - 59
+     - 1,288 s on three slots
+     - 1,769 s
+
+.. list-table:: Proofs in that run
    :header-rows: 1
 
    * - Row
      - Partitions
-     - Time with one job
-     - Run
+     - Wall time
+     - CPU time
+     - Before
+   * - 42
+     - 76 (PDR on 5 of them)
+     - 906 s
+     - 357 s
+     - no proof
    * - 44
-     - 676
-     - 2,371 s
-     - ``prove_equiv.py 44`` alone, beside ``make mutants``
-   * - 44
-     - 676
-     - 1,305 s
-     - ``make mutants ONLY=proxy NPROC=2``, with row 43 killed in 24 s
+     - 676 (all by ``sat``)
+     - 963 s
+     - 390 s
+     - 1,305 to 2,371 s with ``sby`` on each partition
    * - 50
      - 1
-     - 456 s
-     - ``make mutants``
-   * - 50
-     - 1
-     - 259 s
-     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, with row 49 killed in 33 s
+     - 581 s
+     - 230 s
+     - 259 to 456 s
    * - 56
      - 1
+     - 9 s
+     - 4 s
      - 10 s
-     - ``make mutants``
    * - 58
-     - 1,160
-     - 2,493 s
-     - ``make mutants``, one partition per bit
-   * - 58
-     - 288
-     - 772 s
-     - ``prove_equiv.py 58`` alone, merged net by net
-   * - 58
-     - 288
-     - 451 s
-     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, merged net by net
+     - 288 (all by ``sat``)
+     - 252 s
+     - 108 s
+     - 451 to 772 s with ``sby`` on each partition
 
-Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 451 to 772 s, but no full run has been made since. Row 44 is now the longest row. The run stays above the half hour that CI aims at.
+Three changes brought the step down from the 1,486 s it took in CI beside the tests, while it now runs five more rows and one more proof:
 
-The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host`` and row 61 by ``reset_rx``, so ``common`` is enabled. ``make mutants ONLY="common top" NPROC=3`` killed rows 61 and 62 in 83 s and 84 s, and row 63 survived ``host_ring_host`` in 79 s. With the fault, the read side of port 0's receive FIFO keeps its pointers through the flush. Port 0 then counted one good frame where 16 were expected, the host got 16 of 32 frames, port 1 forwarded none whole, and the MAC checker's bound on the receive timestamp failed. ``reset_rx`` passed in the simulator on the original RTL (``make test-only ONLY=reset_rx``). These rows survive and keep their parts off the enabled list:
+- The copy of each row is checked with slang, which elaborates the top in under a second, in place of Verilator's lint, which took 12 CPU seconds a row.
+- Each partition of the proxy table and the counter block is tried with ``sat`` before ``sby``, and ``sat`` proves them all.
+- The nets are merged with one pattern rule in a single eqy run, where the prover used to run eqy twice to list them, and each run read the 255,279-cell proxy table.
 
-.. list-table::
-   :header-rows: 1
+The median test row takes 4 CPU seconds, and row 17 is the longest at 89 s. A row's copy keeps only its test logs after the row, because each simulator cache takes about 300 MB.
 
-   * - Row
-     - Unit
-     - Fault
-     - State
-   * - 42
-     - tagger
-     - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
-     - That length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and append no trailer, so the VLAN LSDU size is never sent. No proof has passed. Partition by partition, eqy compares the register ``lsdu_vlan`` itself, which does differ. One merged partition with the tagger's nets unmatched gave ``abc pdr`` no result, and k-induction at depth 4 with the shown LSDU size as a compared output failed its induction step, not traced.
-   * - 63
-     - top
-     - the supervision generator's timestamp is valid (zero) at the host mux
-     - The receive time goes into the frame's metadata word and, for a PTP frame only, into the classifier's PTP record. The transparent clock reads the word for PTP event frames and the host sees it for frames delivered to it, and an own supervision frame is neither, so we expect no test to catch the row. The word crosses the classifier, the buffer and the queues before the transparent clock reads it, so a proof must hold the whole switch, and none has been set up.
+Rows 2 and 9 had been taken out of the table while their lines still existed (the timestamp and tagger rewrites had moved them). They are back with their old numbers and texts, at ``rsp_mac_ts.sv`` line 170 and ``rsp_tagger.sv`` line 290, and ``make mutants ONLY="2 9" NPROC=2`` killed both with their drawn tests (``unit_mac`` in 12 s, ``unit_tagger`` in 50 s). Row 10's line, which set ``last_word`` from ``plan_out_len``, is gone, because the tagger now takes ``last_word`` from ``plan_last_word``, so row 10 stays out.
 
 Supervision tests
 -----------------
