@@ -1322,7 +1322,7 @@ The first runs of the other harnesses failed on environments that the specificat
 Mutants
 -------
 
-The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line RTL faults drawn with ``shuf`` across the units, half of them in control logic, each with its old text, its new text and the test that should catch it. No fault is ever a switch in the product. ``make mutants`` applies each row whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder, checks that the copy elaborates (slang on the shipped build with the checkers), and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy, and a failure of the testbench's cycle watchdog counts. A copy that does not elaborate and a test that runs out of wall time are not kills. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row. At most two surviving rows may be waived, each with its reason in ``dv/mutants/waivers.txt``.
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line RTL faults drawn with ``shuf`` across the units, half of them in control logic, each with its old text, its new text and the test that should catch it. The faults live only in the table and in the copies that the runner makes, not in the product. ``make mutants`` applies each row whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder, checks that the copy elaborates (slang on the shipped build with the checkers), and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy, and a failure of the testbench's cycle watchdog counts. A copy that does not elaborate and a test that runs out of wall time are not kills. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row. At most two surviving rows may be waived, each with its reason in ``dv/mutants/waivers.txt``.
 
 The table is committed before a row runs. A row leaves it only when its line is gone or the copy does not build, and later draws only add rows. ``make mutants-relocate`` follows a row whose line moved.
 
