@@ -351,6 +351,7 @@ endtask
 // Sweeps one variant over every cycle and checks that the outcome switches once, from new to old
 task automatic rx_sweep(rx_variant_e variant, ref int trials);
   bit             [ 6:0] mask = rx_commit_mask(variant);
+  int                    stride = test_count("stride", 1);
   int                    last_cycle = SWEEP_RX_LENGTH * 16 / 5 + SWEEP_RX_AFTER;
   sweep_outcome_e        outcome;
   sweep_outcome_e        previous = SWEEP_OUT_NEW;
@@ -369,9 +370,9 @@ task automatic rx_sweep(rx_variant_e variant, ref int trials);
   set_pair0(0, MODE_HSR);
   sweep_write_sets(0, PAIR0_PORTS, variant, 1'b0);
   commit_ports(0, 7'h7F);
-  for (int k = -SWEEP_RX_BEFORE; k <= last_cycle; k++) begin
+  for (int k = -SWEEP_RX_BEFORE; k <= last_cycle; k += stride) begin
     rsp_tb_env::apb(0).read_ok(REG_DOMAIN, domain_before);
-    rx_trial(variant, k, trials, (k + SWEEP_RX_BEFORE) % 2 == 0, outcome);
+    rx_trial(variant, k, trials, (k + SWEEP_RX_BEFORE) / stride % 2 == 0, outcome);
     trials++;
     rsp_tb_env::apb(0).read_ok(REG_DOMAIN, domain);
     rsp_tb_env::check(
@@ -766,6 +767,8 @@ endtask
 
 task automatic tx_sweep(tx_variant_e variant, int length, ref int trials);
   bit             [6:0] mask = tx_commit_mask(variant);
+  int                   stride = test_count("stride", 1);
+  int                   swept = 0;
   int                   wire_bytes = variant == TX_FORMAT ? length + HSR_TAG_BYTES : length;
   int                   last_cycle;
   realtime              lead;
@@ -808,11 +811,12 @@ task automatic tx_sweep(tx_variant_e variant, int length, ref int trials);
   tx_write_sets(variant, 1'b0);
   commit_ports(0, mask);
 
-  for (int k = -SWEEP_TX_BEFORE; k <= last_cycle; k++) begin
-    bit forward = variant != TX_FORMAT || (k + SWEEP_TX_BEFORE) % 2 == 0;
+  for (int k = -SWEEP_TX_BEFORE; k <= last_cycle; k += stride) begin
+    bit forward = variant != TX_FORMAT || (k + SWEEP_TX_BEFORE) / stride % 2 == 0;
     tx_trial(variant, length, k, forward ? lead : lead_back, forward, outcome, offset, sent,
              flushed);
     trials++;
+    swept++;
     rsp_tb_env::check(offset == 0 || offset == (forward ? lead : lead_back), $sformatf(
                       "k %0d: transmit SFD %0.1f ns after the start, %0.1f ns before",
                       k,
@@ -863,14 +867,13 @@ task automatic tx_sweep(tx_variant_e variant, int length, ref int trials);
                    both_sent
                    ));
   rsp_tb_env::note($sformatf("outcome from cycle %0d: %s", -SWEEP_TX_BEFORE, map));
-  rsp_tb_env::check(switches <= 1 && count_old + count_new == last_cycle + SWEEP_TX_BEFORE + 1,
-                    $sformatf(
+  rsp_tb_env::check(switches <= 1 && count_old + count_new == swept, $sformatf(
                     "%s: outcome switched %0d times, %0d trials fit neither set",
                     tx_variant_name(
                         variant
                     ),
                     switches,
-                    last_cycle + SWEEP_TX_BEFORE + 1 - count_old - count_new
+                    swept - count_old - count_new
                     ));
 endtask
 

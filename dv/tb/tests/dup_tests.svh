@@ -136,16 +136,19 @@ endtask
 // it on out of the other port, and no link may carry it twice.
 task automatic test_dup_close_copies();
   localparam bit [47:0] OtherNode = RING_FOREIGN_BASE + 48'h60;
-  localparam int Frames = 8;
-  bytes_t    sent[Frames];
-  bit [15:0] seqs[Frames];
-  int        good_port[Frames];
+  int        frames = test_count("frames", 8);
+  bytes_t    sent[];
+  bit [15:0] seqs[];
+  int        good_port[];
 
   if (!ring_four_ready()) return;
+  sent = new[frames];
+  seqs = new[frames];
+  good_port = new[frames];
   review_ring_bridged(4);
   ring_start(4);
 
-  for (int i = 0; i < Frames; i++) begin
+  for (int i = 0; i < frames; i++) begin
     rsp_model_pkg::rsp_model_frame frame = ring_data_frame(RING_GROUP, OtherNode,
                                                            $urandom_range(800, 300));
     rsp_model_pkg::rsp_model_frame copies[2];
@@ -165,7 +168,7 @@ task automatic test_dup_close_copies();
   end
   ring_drain(20us);
 
-  for (int i = 0; i < Frames; i++) begin
+  for (int i = 0; i < frames; i++) begin
     int      onward = review_count_tx(1, 1 - good_port[i], OtherNode, seqs[i]);
     realtime start[2] = '{-1.0, -1.0};
     for (int port = 0; port < 2; port++) begin

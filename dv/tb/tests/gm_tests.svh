@@ -614,8 +614,8 @@ endtask
 // stay within the same bound in both modes.
 task automatic test_gen_two_step();
   localparam int Master = 0;
-  localparam int Measured = 20;
   localparam int Settle = 30;
+  int measured = test_count("measured", 20);
   bit [5:0] ports[4] = '{6'h0F, 6'h0C, 6'h03, 6'h03};
   real ppm[4] = '{10.0, -20.0, 15.0, -5.0};
   int prp_ports[3] = '{2, 3, 5};
@@ -671,7 +671,7 @@ task automatic test_gen_two_step();
     end
   end
 
-  for (int n = 0; switched_at < 0 || n < switched_at + 5 + Measured; n++) begin
+  for (int n = 0; switched_at < 0 || n < switched_at + 5 + measured; n++) begin
     bit acquired = 1'b1;
     int phase = switched_at < 0 ? 0 : 1;
     #(BMC_SYNC_INTERVAL);
@@ -696,7 +696,7 @@ task automatic test_gen_two_step();
     end
 
     // Two-step from here on
-    if (switched_at < 0 && n == acquired_at + Settle + Measured) begin
+    if (switched_at < 0 && n == acquired_at + Settle + measured) begin
       for (int port = 0; port < NUM_RING; port++)
       from[port] = rsp_tb_env::phy(Master, port).received.size();
       for (int node = 1; node < 4; node++) bmc_read(node, REG_SERVO_SAMPLES, samples[0][node]);
@@ -729,11 +729,11 @@ task automatic test_gen_two_step();
       from[port]++;
     end
     gm_check_two_step(Master, port, from[port], gen[Master], port < 2, pairs);
-    rsp_tb_env::check(pairs >= Measured, $sformatf(
+    rsp_tb_env::check(pairs >= measured, $sformatf(
                       "n0 p%0d sent %0d Syncs with their Follow_Ups in two-step mode, at least %0d expected",
                       port,
                       pairs,
-                      Measured
+                      measured
                       ));
   end
 
@@ -750,7 +750,7 @@ task automatic test_gen_two_step();
                       "node %0d: the PTP time moved back at %0d snapshots", node, moved_back[node]
                       ));
     rsp_tb_env::check(
-        samples[1][node] - samples[0][node] >= Measured, $sformatf(
+        samples[1][node] - samples[0][node] >= measured, $sformatf(
         "node %0d used %0d Syncs in two-step mode", node, samples[1][node] - samples[0][node]));
     for (int phase = 0; phase < 2; phase++) begin
       rsp_tb_env::check(worst[phase][node] < GM_SLAVE_LIMIT_NS, $sformatf(
@@ -780,8 +780,8 @@ task automatic test_gen_two_step();
   step_check_release_order();
   for (int node = 0; node < 4; node++) step_check_counts(node);
   rsp_tb_env::check(
-      model_board.nodes[1].stepconv.converted >= Measured &&
-                        model_board.nodes[3].stepconv.converted >= Measured,
+      model_board.nodes[1].stepconv.converted >= measured &&
+                        model_board.nodes[3].stepconv.converted >= measured,
       $sformatf(
       "the model released %0d Syncs at node 1 and %0d at node 3",
       model_board.nodes[1].stepconv.converted,

@@ -110,7 +110,7 @@ endtask
 // Two switches with both pairs in PRP node mode, LAN A joining the ports 0 and LAN B the ports 1.
 // Every port of both switches is checked against the model.
 task automatic test_prp_pair_model();
-  localparam int Frames = 40;
+  int frames = test_count("frames", 40);
 
   if (rsp_tb_env::num_nodes < 2) begin
     rsp_tb_log::error("prp_pair_model needs tb_top with NUM_NODES=2 or more");
@@ -125,11 +125,11 @@ task automatic test_prp_pair_model();
   for (int node = 0; node < 2; node++) prp_model_configure(node);
 
   // LAN A first into node 1, then LAN B broken for a while, then LAN B first
-  prp_model_traffic(Frames, 0);
+  prp_model_traffic(frames, 0);
   rsp_tb_env::note("first phase sent");
   ring_drain(10us);
   fork
-    prp_model_traffic(Frames / 2, 1);
+    prp_model_traffic(frames / 2, 1);
     begin
       #($urandom_range(20, 5) * 1us);
       rsp_tb_env::phy(0, 1).cut_link(1'b1);
@@ -142,7 +142,7 @@ task automatic test_prp_pair_model();
   rsp_tb_env::note("LAN B restored");
   ring_drain(10us);
   prp_model_cables(1'b0);
-  prp_model_traffic(Frames, 2);
+  prp_model_traffic(frames, 2);
   prp_model_third_party();
   rsp_tb_env::note("traffic done");
   ring_drain();

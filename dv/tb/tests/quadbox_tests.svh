@@ -240,7 +240,7 @@ task automatic test_quadbox_ring();
   qb_topology = QB_ONE_BOX;
   if (!qb_ready()) return;
   qb_start(QB_ONE_BOX);
-  qb_traffic(16);
+  qb_traffic(test_count("rounds", 16));
 
   // Frames for the box itself, from each ring
   for (int node = 1; node < 7; node++) qb_send(node, ring_node_addr(0), $urandom_range(300, 60));
@@ -310,10 +310,12 @@ function automatic void qb_check_held(int port, bytes_t bytes, int cut);
 endfunction
 
 task automatic test_quadbox_r3();
-  int cuts[3] = '{200, 700, 1300};
+  int cuts[$] = '{200, 700, 1300};
   longint errored;
+  int count = test_count("cuts", cuts.size());
   qb_topology = QB_ONE_BOX;
   if (!qb_ready()) return;
+  while (cuts.size() > count) void'(cuts.pop_back());
   qb_start(QB_ONE_BOX);
   foreach (cuts[i]) begin
     int first = qb_sent.size();
@@ -334,8 +336,8 @@ task automatic test_quadbox_r3();
     end
   end
   ring_counter(0, 1, CNT_RX_FCS_ERR, errored);
-  rsp_tb_env::check(errored == 3, $sformatf(
-                    "box port 1: RX_FCS_ERR %0d after three cut frames", errored));
+  rsp_tb_env::check(errored == cuts.size(), $sformatf(
+                    "box port 1: RX_FCS_ERR %0d after %0d cut frames", errored, cuts.size()));
   ring_check();
   qb_note_open();
   qb_check_hosts("quadbox_r3");
@@ -346,10 +348,11 @@ endtask
 // Nodes 0 and 1 both join the two rings. Traffic crosses both ways, then one link of ring 1 is
 // broken during traffic and mended after a drain.
 task automatic test_quadbox_r4();
+  int rounds = test_count("rounds", 10);
   qb_topology = QB_TWO_BOXES;
   if (!qb_ready()) return;
   qb_start(QB_TWO_BOXES);
-  qb_traffic(10);
+  qb_traffic(rounds);
   ring_drain();
 
   // Each box sends its host frames into both rings, so the node behind the break gets them too.
@@ -365,7 +368,7 @@ task automatic test_quadbox_r4();
   rsp_tb_env::phy(2, 0).cut_link(1'b0);
   rsp_tb_env::phy(0, 1).cut_link(1'b0);
 
-  qb_traffic(6);
+  qb_traffic((rounds * 6 + 9) / 10);
   ring_drain();
   ring_check();
   qb_note_open();
@@ -380,8 +383,8 @@ endtask
 // to the transparent-clock bound, and both ring ports of every node of ring 2 get every Sync.
 task automatic test_quadbox_sync();
   localparam realtime Cable = 25ns;
-  localparam int Syncs = 16;
-  localparam int TwoStep = 6;
+  int syncs = test_count("syncs", 16);
+  int two_step = test_count("two_step", 6);
   int nodes;
   qb_topology = QB_ONE_BOX;
   if (!qb_ready()) return;
@@ -390,8 +393,8 @@ task automatic test_quadbox_sync();
   for (int node = 0; node < nodes; node++) begin
     for (int port = 0; port < NUM_RING; port++) ring_set_link_delay(node, port, longint'(25) << 16);
   end
-  qb_traffic(4, 80);
-  for (int i = 0; i < Syncs; i++) begin
+  qb_traffic(test_count("rounds", 4), 80);
+  for (int i = 0; i < syncs; i++) begin
     longint correction = longint'($urandom_range(5000)) << 16;
     model_probe.host_send(1, rsp_model_pkg::model_make_sync(
                           ring_node_addr(1), 16'(i), correction, i % 3 == 2, 16'hE00A), 0);
@@ -399,7 +402,7 @@ task automatic test_quadbox_sync();
   end
 
   // Two-step Syncs, which the box takes straight from node 1 on port 1 and converts itself
-  for (int i = 0; i < TwoStep; i++) begin
+  for (int i = 0; i < two_step; i++) begin
     bit [15:0] seq_id = 16'(100 + i);
     rsp_model_pkg::rsp_model_frame sync = rsp_model_pkg::model_make_two_step_sync(
         ring_node_addr(1), seq_id, step_correction(1'b0), i % 2 == 1, 16'hE00A
@@ -414,10 +417,10 @@ task automatic test_quadbox_sync();
   ring_drain();
   ring_check();
   step_check_release_order();
-  rsp_tb_env::check(model_board.nodes[0].stepconv.converted == TwoStep, $sformatf(
+  rsp_tb_env::check(model_board.nodes[0].stepconv.converted == two_step, $sformatf(
                     "the box converted %0d two-step Syncs in the model, %0d were sent",
                     model_board.nodes[0].stepconv.converted,
-                    TwoStep
+                    two_step
                     ));
   qb_note_open();
   qb_check_hosts("quadbox_sync");
@@ -445,12 +448,12 @@ task automatic test_quadbox_sync();
             ))
           got[frame.ptp_seq_id()] = 1'b1;
       end
-      rsp_tb_env::check(got.size() == Syncs + TwoStep, $sformatf(
+      rsp_tb_env::check(got.size() == syncs + two_step, $sformatf(
                         "n%0d port %0d took %0d of %0d Syncs in from ring 2",
                         member.node,
                         member.port_a + side,
                         got.size(),
-                        Syncs + TwoStep
+                        syncs + two_step
                         ));
     end
   end
@@ -512,14 +515,15 @@ task automatic qb_commit_during(mode_e mode);
 endtask
 
 task automatic test_quadbox_commit();
+  int rounds = test_count("rounds", 4);
   qb_topology = QB_ONE_BOX;
   if (!qb_ready()) return;
   qb_start(QB_ONE_BOX);
-  qb_traffic(4);
+  qb_traffic(rounds);
   ring_drain();
   qb_commit_during(MODE_HSR);
   qb_commit_during(MODE_QUADBOX);
-  qb_traffic(4);
+  qb_traffic(rounds);
   ring_drain();
 
   // Only frames that stay in their own ring between untouched nodes are counted end to end.

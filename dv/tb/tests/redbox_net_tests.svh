@@ -309,7 +309,7 @@ task automatic redbox_prp_start(bit ptp_to_host = 1'b0);
 endtask
 
 task automatic test_redbox_prp_pair();
-  localparam int Frames = 16;
+  int frames = test_count("frames", 16);
   bytes_t to_lan[$];
   bit [47:0] to_lan_src[$];
   rsp_model_pkg::rsp_model_frame wrong;
@@ -320,7 +320,7 @@ task automatic test_redbox_prp_pair();
 
   // DANPs send on both LANs with a drifting skew, some frames on one LAN alone, some short ones
   // padded before the trailer and some padded to 54 bytes as older senders do
-  for (int i = 0; i < Frames; i++) begin
+  for (int i = 0; i < frames; i++) begin
     bit [47:0] danp = DANP_BASE + 48'(i % 4);
     bit [47:0] dst = i % 3 == 0 ? RING_GROUP : ring_node_addr(1 + 2 * (i % 2));
     rsp_model_pkg::rsp_model_frame frame = redbox_ipv4(
@@ -351,7 +351,7 @@ task automatic test_redbox_prp_pair();
   ring_drain(10us);
 
   // Ring hosts send to the PRP network: each LAN gets the frame once with its own trailer
-  for (int i = 0; i < Frames; i++) begin
+  for (int i = 0; i < frames; i++) begin
     int node = i % 2 ? 1 : 3;
     bit [47:0] dst = i % 3 == 0 ? RING_GROUP : DANP_BASE + 48'(i % 4);
     rsp_model_pkg::rsp_model_frame frame = redbox_ipv4(
@@ -402,14 +402,15 @@ endtask
 // both RedBoxes. Each RedBox gives Sync k the sequence number k, and the sampled value k carries
 // k in its trailer, so a Sync and a sampled value share source and sequence number.
 task automatic test_redbox_r2_sv();
-  localparam int Rounds = 12;
   localparam bit [47:0] Master = DANP_BASE + 48'h40;
-  bytes_t sampled[Rounds];
+  int rounds = test_count("rounds", 12);
+  bytes_t sampled[];
 
   if (!ring_four_ready()) return;
+  sampled = new[rounds];
   redbox_prp_start(1'b1);
 
-  for (int k = 0; k < Rounds; k++) begin
+  for (int k = 0; k < rounds; k++) begin
     rsp_model_pkg::rsp_model_frame sync = rsp_model_pkg::model_make_sync(Master, 16'(k), 64'd0);
     rsp_model_pkg::rsp_model_frame value = rsp_model_pkg::model_make_frame(
         SV_GROUP, Master, k % 3 == 0 ? 50 : $urandom_range(200, 80), 1'b0, 16'h0, ETH_SV, $urandom
@@ -428,7 +429,7 @@ task automatic test_redbox_r2_sv();
   ring_check();
 
   // The test means something only when the numbers met
-  for (int k = 0; k < Rounds; k++) begin
+  for (int k = 0; k < rounds; k++) begin
     for (int node = 0; node < 4; node += 2) begin
       rsp_gmii_phy phy = rsp_tb_env::phy(node, 0);
       int syncs = 0;

@@ -26,7 +26,7 @@ task automatic test_ring_host_traffic();
   if (!ring_four_ready()) return;
   ring_cable(4);
   ring_start(4);
-  ring_host_frames(24);
+  ring_host_frames(test_count("rounds", 24));
   ring_drain();
   ring_check();
 endtask
@@ -69,18 +69,19 @@ endtask
 
 // One link of each ring is cut for a while, and every node still gets every frame once.
 task automatic test_ring_link_break();
+  int rounds = test_count("rounds", 12);
   if (!ring_four_ready()) return;
   ring_cable(4);
   ring_start(4);
   rsp_tb_env::phy(2, 0).cut_link(1'b1);
   rsp_tb_env::phy(0, 2).cut_link(1'b1);
-  ring_host_frames(12);
+  ring_host_frames(rounds);
   ring_drain();
 
   // The lines are idle after the drain, so the links come back between frames.
   rsp_tb_env::phy(2, 0).cut_link(1'b0);
   rsp_tb_env::phy(0, 2).cut_link(1'b0);
-  ring_host_frames(8);
+  ring_host_frames((rounds * 2 + 2) / 3);
   ring_drain();
   ring_check();
 endtask
@@ -125,6 +126,7 @@ endtask
 
 // Syncs from node 0 travel both ways round the ring, and every hop adds its residence and link delay.
 task automatic test_ring_sync();
+  int syncs = test_count("syncs", 24);
   if (!ring_four_ready()) return;
   ring_cable(4);
   ring_start(4);
@@ -133,8 +135,8 @@ task automatic test_ring_sync();
       ring_set_link_delay(node, port, longint'(10 + 7 * node + port) << 16);
     end
   end
-  ring_host_frames(6, 80);
-  for (int i = 0; i < 24; i++) begin
+  ring_host_frames(test_count("rounds", 6), 80);
+  for (int i = 0; i < syncs; i++) begin
     longint correction = longint'($urandom_range(5000)) << 16;
     model_probe.host_send(0, rsp_model_pkg::model_make_sync(
                           ring_node_addr(0), 16'(i), correction, i % 2 == 1, 16'hE00A),

@@ -225,3 +225,13 @@ task automatic check_pcaps();
   status = $system({"python3 dv/tests/check_pcap.py ", rsp_tb_env::run_dir});
   rsp_tb_env::check(status == 0, $sformatf("pcap check failed (exit %0d)", status));
 endtask
+
+// CI FORMS
+// A long test takes its frame, round or trial count from a plusarg in its CI row, and uses the
+// full count without one.
+function automatic int test_count(string name, int full);
+  int value;
+  if (!$value$plusargs({name, "=%d"}, value)) return full;
+  rsp_tb_env::note($sformatf("+%s=%0d, %0d in the full form", name, value, full));
+  return value;
+endfunction

@@ -50,7 +50,7 @@ endtask
 // a one-step Sync, tagged with the number it takes at the release. Every port of every node is
 // checked against the model, with the exact correctionField of every converted copy.
 task automatic test_step_interlink();
-  localparam int Syncs = 10;
+  int syncs = test_count("syncs", 10);
   if (!ring_four_ready()) return;
   ring_cable(4);
   ring_start(4, 1'b1, 1'b1);
@@ -62,11 +62,11 @@ task automatic test_step_interlink();
     end
   end
   fork
-    step_interlink_master(0, NUM_RING, STEP_SAN_GM, SAN_BASE + 48'h5, 0, Syncs);
-    step_interlink_master(2, NUM_RING + 1, STEP_PRP_GM, DANP_BASE + 48'h5, 100, Syncs);
+    step_interlink_master(0, NUM_RING, STEP_SAN_GM, SAN_BASE + 48'h5, 0, syncs);
+    step_interlink_master(2, NUM_RING + 1, STEP_PRP_GM, DANP_BASE + 48'h5, 100, syncs);
   join
   ring_drain();
-  step_finish(4, 2 * Syncs);
+  step_finish(4, 2 * syncs);
 endtask
 
 // STEP_INTERLINK_LOST
