@@ -16,7 +16,7 @@ VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial un
 
 export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
-.PHONY: ci ci-long lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
+.PHONY: ci ci-long lint lint-verilator lint-slang regs regs-check hash hash-check test test-full test-unit test-top test-only \
 	test-unit-verilator test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
 	tc-accuracy oc-accuracy failover reconfig pnr pnr-units equiv netlist-test netlist-reset signoff clean
 
@@ -72,10 +72,17 @@ test-unit:
 test-top:
 	python3 dv/run_tests.py --top
 
+# The full forms of the tests that CI runs shortened, outside CI
+FULL_LIST := dv/tests/cases/top_full.txt
+test-full:
+	python3 dv/run_tests.py --top --list $(FULL_LIST)
+
 # One or more tests by name: make test-only ONLY="unit_tc ring_sync"
+# LIST=$(FULL_LIST) takes the full form of a test that CI runs shortened.
 ONLY ?=
+LIST ?=
 test-only:
-	python3 dv/run_tests.py --only $(ONLY)
+	python3 dv/run_tests.py --only $(ONLY) $(if $(LIST),--list $(LIST))
 
 # The unit testbenches built by Verilator, all or those of ONLY, with VERILATOR_SEED if given
 VERILATOR_SEED ?=
