@@ -10,8 +10,6 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = "dv/tests/test_durations.txt"
 RESULT = re.compile(r"^(?:PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s\b")
-# Summary line of make formal, for logs from before the proofs ran as a step of the test runner
-FORMAL = re.compile(r"^\d+ passed, \d+ failed, ([0-9.]+) s with \d+ at once")
 
 
 def read_log(path):
@@ -20,9 +18,6 @@ def read_log(path):
         match = RESULT.match(line)
         if match:
             seconds[match.group(1)] = float(match.group(2))
-        match = FORMAL.match(line)
-        if match and "formal" not in seconds:
-            seconds["formal"] = float(match.group(1))
     return seconds
 
 
@@ -37,13 +32,16 @@ def read_table(path):
     return seconds
 
 
-def write_table(path, seconds, sources, note):
+def write_table(path, seconds, sources, note, kept):
     lines = [
         "# Expected wall time of each test in seconds, written by dv/tests/make_durations.py",
         f"# from the output of make test: {note}.",
         f"# Built from {sources} run log(s), taking the longest time seen for each test.",
-        "# The test runner starts the longest tests first, and any test missing here first of all.",
     ]
+    if kept:
+        lines.append(f"# Kept from the table before: {', '.join(sorted(kept))}.")
+    lines.append(
+        "# The test runner starts the longest tests first, and any test missing here first of all.")
     for name in sorted(seconds, key=lambda key: (-seconds[key], key)):
         lines.append(f"{name} {seconds[name]:.0f}")
     Path(path).write_text("\n".join(lines) + "\n")
@@ -77,6 +75,8 @@ def main():
     parser.add_argument("logs", nargs="*", help="output of make test or make ci")
     parser.add_argument("--note", help="how the logged run was made, for the table's header")
     parser.add_argument("--out", default=str(ROOT / TABLE))
+    parser.add_argument("--keep", nargs="+", default=[], metavar="NAME",
+                        help="jobs that the logs do not time, such as the steps, kept from the table")
     parser.add_argument("--plan", type=int, metavar="SLOTS",
                         help="print the runner's schedule of the table on SLOTS job slots")
     parser.add_argument("--only", nargs="+", metavar="NAME", help="with --plan, these tests only")
@@ -89,14 +89,18 @@ def main():
     if args.logs:
         if not args.note:
             sys.exit("make_durations: give --note, saying how the logged run was made")
-        seconds = {}
+        old = read_table(args.out) if args.keep else {}
+        missing = [name for name in args.keep if name not in old]
+        if missing:
+            sys.exit(f"make_durations: not in the table: {' '.join(missing)}")
+        seconds = {name: old[name] for name in args.keep}
         for log in args.logs:
             found = read_log(log)
             if not found:
                 sys.exit(f"make_durations: {log}: no test results")
             for name, value in found.items():
                 seconds[name] = max(value, seconds.get(name, 0.0))
-        write_table(args.out, seconds, len(args.logs), args.note)
+        write_table(args.out, seconds, len(args.logs), args.note, args.keep)
         print(f"make_durations: {len(seconds)} tests written to {args.out}")
 
     if args.plan:
