@@ -30,7 +30,15 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``make test`` fails on the current design, and ``dv/tests/known_issues.txt`` is empty. ``make pnr`` and ``make equiv`` fail, as listed above.
+``make pnr`` and ``make equiv`` fail, as listed above. One test of ``make test`` fails and is listed in ``dv/tests/known_issues.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure and reason
+   * - ``quadbox_commit`` in its CI form (``+rounds=1``)
+     - The box (node 0) sent two of its own host frames (sequence numbers 7 and 8) on both ports of ring 1, which the reference model did not allow. They were sent 40 ns before and 975 ns after the commit that turns the box into two HSR nodes. The model holds open the ring copies that meet a membership commit, but not the box's own host frames, whose ports adopt the new set at their own frame boundaries. The full form passed with its draws, which put no host frame of the box that close to a commit, so the gap can be met by any seed. Because the runner matches the test by name, the full form of ``make test-full`` is not failed by it either until the model holds such frames open.
 
 Weaknesses
 ----------
