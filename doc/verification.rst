@@ -94,7 +94,7 @@ Stimulus determinism
   A few polling loops read counts that other testbench threads update on a clock edge, and they can wake in the same time step as that edge (``ring_drain`` every 200 ns, the ``wait_idle`` of the host source). Which of the two runs first is fixed for one build of the simulator, as the runs below show, but the language leaves it open, so another simulator may end such a wait one poll earlier or later.
 
 Adding tests
-  A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
+  A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds and plusargs. A test that would take minutes gets a count plusarg for a shorter CI form, and its full form goes into ``dv/tests/cases/top_full.txt`` (section Continuous integration).
 
 Stimulus determinism runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1140,7 +1140,7 @@ Both simulators
   Of the top-level tests, all 66 of ``dv/coverage/cov_tests.txt`` passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
 
 In CI
-  The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
+  The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
 
 Formal proofs
 -------------
@@ -1829,6 +1829,73 @@ Continuous integration
      - ``make coverage`` over the subset ``dv/coverage/cov_ci.txt``, with ``NPROC`` set to ``COV_JOBS``
 
 The runner never starts more jobs than it has slots, and no step waits for the tests to end. Note that the equivalence proof of mutant row 58 runs two solver jobs in one of the mutants' slots.
+
+CI forms of long tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+CI runs the longest tests in a shorter form. Such a test takes a frame, round or trial count from a plusarg in its row of ``dv/tests/cases/top_tests.txt`` (``test_count`` in ``dv/tb/tests/rsp_test_util.svh``) and runs its full count without one. The CI form makes the same checks on less stimulus, and a check on the number of frames, cuts or trials counts those of the run. The full forms are the rows of ``dv/tests/cases/top_full.txt``, which ``make test-full`` runs outside CI. Both ``make ci`` and ``make test-full`` must pass before a release. ``make test-only ONLY=NAME LIST=dv/tests/cases/top_full.txt`` runs one full form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI plusargs
+     - CI form, with the full form in parentheses
+   * - ``quadbox_ring``
+     - ``+rounds=4``
+     - 4 rounds of traffic from every host (16)
+   * - ``quadbox_r3``
+     - ``+cuts=1``
+     - one frame cut after 200 bytes (three, cut after 200, 700 and 1,300 bytes)
+   * - ``quadbox_r4``
+     - ``+rounds=3``
+     - 3 rounds before the break and 2 after it is mended (10 and 6), with the 10 rounds across the break kept
+   * - ``quadbox_sync``
+     - ``+syncs=6 +two_step=2 +rounds=1``
+     - 6 one-step and 2 two-step Syncs after one round of traffic (16, 6 and 4 rounds)
+   * - ``quadbox_commit``
+     - ``+rounds=1``
+     - one round before and after the two commits (4), with the 8 rounds across each commit kept
+   * - ``gen_two_step``
+     - ``+measured=8``
+     - 8 Sync intervals measured in each mode (20), with the 30 settling intervals kept
+   * - ``dup_close_copies``
+     - ``+frames=4``
+     - 4 frames, with the copies 0 and 2 ns apart (8 frames, 0 to 6 ns)
+   * - ``commit_every_rx_cycle``, ``commit_rx_other_copy``, ``commit_every_tx_cycle``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``
+     - ``+stride=4``
+     - a commit at every fourth cycle of the span (every cycle), so the switch to the old set is found to within four cycles
+   * - ``step_interlink``
+     - ``+syncs=4``
+     - 4 two-step Syncs on each interlink (10)
+   * - ``prp_pair_model``
+     - ``+frames=20``
+     - 20 frames in the first and last phase and 10 while LAN B is broken (40 and 20)
+   * - ``redbox_prp_pair``
+     - ``+frames=8``
+     - 8 frames from the PRP network and 8 into it (16 each)
+   * - ``redbox_r2_sv``
+     - ``+rounds=4``
+     - 4 Syncs and sampled values (12)
+   * - ``ring_host_traffic``
+     - ``+rounds=8``
+     - 8 rounds of traffic (24)
+   * - ``ring_link_break``
+     - ``+rounds=4``
+     - 4 rounds with the links cut and 3 after (12 and 8)
+   * - ``ring_sync``
+     - ``+syncs=8 +rounds=2``
+     - 8 Syncs after 2 rounds of traffic (24 after 6)
+
+The coverage subset ``dv/coverage/cov_ci.txt`` runs the CI forms of ``commit_rx_other_copy`` and ``commit_every_tx_cycle_256``. The full coverage list and the cover-point list run the full forms.
+
+These long tests keep their full length in CI:
+
+- ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``bmc_ring``, ``gen_two_step_slave`` and ``quadbox_gm``, whose span is set by the best-master timeouts and holdoffs and the servo's settling time.
+- ``reconfig_short``, because fewer than 10 changes would drop its check that a commit landed inside a frame.
+- ``redbox_proxy_table``, whose span is the ageing of the proxy node table.
+- ``redbox_san_ring``, whose four rounds each send a different kind of frame.
+- ``pdelay_ring``, which takes no count plusarg yet.
 
 Order
 ~~~~~
