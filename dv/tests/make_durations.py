@@ -32,16 +32,14 @@ def read_table(path):
     return seconds
 
 
-def write_table(path, seconds, sources, note, kept):
+def write_table(path, seconds, sources, note, updated):
     lines = [
         "# Expected wall time of each test in seconds, written by dv/tests/make_durations.py",
         f"# from the output of make test: {note}.",
-        f"# Built from {sources} run log(s), taking the longest time seen for each test.",
+        f"# Built from {sources} run log(s), taking the longest time seen for each test"
+        + (f", and the table before for the other {updated} jobs." if updated else "."),
+        "# The test runner starts the longest tests first, and any test missing here first of all.",
     ]
-    if kept:
-        lines.append(f"# Kept from the table before: {', '.join(sorted(kept))}.")
-    lines.append(
-        "# The test runner starts the longest tests first, and any test missing here first of all.")
     for name in sorted(seconds, key=lambda key: (-seconds[key], key)):
         lines.append(f"{name} {seconds[name]:.0f}")
     Path(path).write_text("\n".join(lines) + "\n")
@@ -75,11 +73,15 @@ def main():
     parser.add_argument("logs", nargs="*", help="output of make test or make ci")
     parser.add_argument("--note", help="how the logged run was made, for the table's header")
     parser.add_argument("--out", default=str(ROOT / TABLE))
-    parser.add_argument("--keep", nargs="+", default=[], metavar="NAME",
-                        help="jobs that the logs do not time, such as the steps, kept from the table")
+    parser.add_argument("--update", action="store_true",
+                        help="keep the figures of the table for the jobs that the logs do not time")
+    parser.add_argument("--scale", type=float, default=1.0,
+                        help="factor on the logged times, for a run on a machine loaded otherwise "
+                        "than the table's; say how it was found in --note")
     parser.add_argument("--plan", type=int, metavar="SLOTS",
                         help="print the runner's schedule of the table on SLOTS job slots")
-    parser.add_argument("--only", nargs="+", metavar="NAME", help="with --plan, these tests only")
+    parser.add_argument("--only", nargs="+", metavar="NAME",
+                        help="take these tests only from the logs, or plan these only")
     parser.add_argument("--step", nargs=3, action="append", default=[],
                         metavar=("NAME", "SLOTS", "SECONDS"),
                         help="with --plan, a step of the runner, its slots and its expected "
@@ -89,19 +91,22 @@ def main():
     if args.logs:
         if not args.note:
             sys.exit("make_durations: give --note, saying how the logged run was made")
-        old = read_table(args.out) if args.keep else {}
-        missing = [name for name in args.keep if name not in old]
-        if missing:
-            sys.exit(f"make_durations: not in the table: {' '.join(missing)}")
-        seconds = {name: old[name] for name in args.keep}
+        seconds = {}
         for log in args.logs:
             found = read_log(log)
             if not found:
                 sys.exit(f"make_durations: {log}: no test results")
             for name, value in found.items():
-                seconds[name] = max(value, seconds.get(name, 0.0))
-        write_table(args.out, seconds, len(args.logs), args.note, args.keep)
-        print(f"make_durations: {len(seconds)} tests written to {args.out}")
+                if args.only and name.split("@", 1)[0] not in args.only:
+                    continue
+                seconds[name] = max(value * args.scale, seconds.get(name, 0.0))
+        kept = {}
+        if args.update:
+            kept = {name: value for name, value in read_table(args.out).items()
+                    if name not in seconds}
+        write_table(args.out, {**kept, **seconds}, len(args.logs), args.note, len(kept))
+        print(f"make_durations: {len(seconds)} jobs from the logs and {len(kept)} kept, "
+              f"written to {args.out}")
 
     if args.plan:
         listed = read_table(args.out)
