@@ -122,24 +122,34 @@ def run(job, root, build, timeout):
                               stderr=subprocess.STDOUT, text=True)
         output = made.stdout
         if made.returncode != 0:
-            return False, output + "\nrun_tests: the build failed\n"
+            return False, output + "\nrun_tests: the build failed\n", 0.0
 
-    # Every job runs in a process group of its own, which is ended whole at the time limit.
+    # Every job runs in a process group of its own, which is ended whole at the time limit. The
+    # job is reaped here rather than by Popen, to read its processor time.
     proc = subprocess.Popen(job.argv, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=True)
     RUNNING.add(proc)
+    text = []
+    reader = threading.Thread(target=lambda: text.append(proc.stdout.read()), daemon=True)
+    reader.start()
+    deadline = time.time() + timeout
     try:
-        text, _ = proc.communicate(timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        stop(proc)
-        text, _ = proc.communicate()
-        text += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
-        code = -1
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                stop(proc)
+                _, status, usage = os.wait4(proc.pid, 0)
+                text.append(f"\nrun_tests: wall-clock limit of {timeout} s reached\n")
+                break
+            time.sleep(0.5)
     finally:
         RUNNING.discard(proc)
-    output += text
-    return passed(job, code, output), output
+    proc.returncode = os.waitstatus_to_exitcode(status) if pid else -1
+    reader.join()
+    output += "".join(text)
+    return passed(job, proc.returncode, output), output, usage.ru_utime + usage.ru_stime
 
 
 def stop(proc):
@@ -159,12 +169,13 @@ def start_all(jobs, count, root, build, limits, results):
         log.parent.mkdir(parents=True, exist_ok=True)
         start = time.time()
         try:
-            ok, output = run(job, root, build, limits[job.kind == "step"])
+            ok, output, cpu = run(job, root, build, limits[job.kind == "step"])
             started = True
         except Exception as err:  # noqa: BLE001
-            ok, output, started = False, f"run_tests: {job.name} did not run: {err}\n", False
+            ok, output, cpu = False, f"run_tests: {job.name} did not run: {err}\n", 0.0
+            started = False
         log.write_text(output)
-        results.put((job, ok, started, time.time() - start, output, log))
+        results.put((job, ok, started, time.time() - start, cpu, output, log))
         with changed:
             free[0] += job.slots
             changed.notify_all()
@@ -290,7 +301,7 @@ def main():
     count = 0
     try:
         for _ in jobs:
-            job, ok, started, elapsed, output, log = results.get()
+            job, ok, started, elapsed, cpu, output, log = results.get()
             expected = durations.get(job.name)
             if expected is not None and expected >= 60 and elapsed > 1.5 * expected:
                 slower.append(f"{job.name} ({elapsed:.0f} s, listed {expected:.0f} s)")
@@ -305,7 +316,8 @@ def main():
             else:
                 failed.append(job.name)
                 state = "FAIL"
-            print(f"{state:5} {job.name:40} {elapsed:7.1f} s  {log.relative_to(root)}", flush=True)
+            print(f"{state:5} {job.name:40} {elapsed:7.1f} s {cpu:7.1f} cpu-s  "
+                  f"{log.relative_to(root)}", flush=True)
             if job.kind == "step":
                 print(output.rstrip("\n"), flush=True)
                 continue

@@ -9,15 +9,15 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = "dv/tests/test_durations.txt"
-RESULT = re.compile(r"^(?:PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s\b")
+RESULT = re.compile(r"^(?:PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s\b(?:\s+([0-9.]+) cpu-s\b)?")
 
 
-def read_log(path):
+def read_log(path, cpu):
     seconds = {}
     for line in Path(path).read_text(errors="replace").splitlines():
         match = RESULT.match(line)
-        if match:
-            seconds[match.group(1)] = float(match.group(2))
+        if match and (match.group(3) or not cpu):
+            seconds[match.group(1)] = float(match.group(3 if cpu else 2))
     return seconds
 
 
@@ -75,6 +75,9 @@ def main():
     parser.add_argument("--out", default=str(ROOT / TABLE))
     parser.add_argument("--update", action="store_true",
                         help="keep the figures of the table for the jobs that the logs do not time")
+    parser.add_argument("--cpu", action="store_true",
+                        help="take each job's processor time rather than its wall time, for a "
+                        "run on a machine loaded past its cores")
     parser.add_argument("--scale", type=float, default=1.0,
                         help="factor on the logged times, for a run on a machine loaded otherwise "
                         "than the table's; say how it was found in --note")
@@ -93,7 +96,7 @@ def main():
             sys.exit("make_durations: give --note, saying how the logged run was made")
         seconds = {}
         for log in args.logs:
-            found = read_log(log)
+            found = read_log(log, args.cpu)
             if not found:
                 sys.exit(f"make_durations: {log}: no test results")
             for name, value in found.items():
