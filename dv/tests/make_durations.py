@@ -78,9 +78,6 @@ def main():
     parser.add_argument("--cpu", action="store_true",
                         help="take each job's processor time rather than its wall time, for a "
                         "run on a machine loaded past its cores")
-    parser.add_argument("--scale", type=float, default=1.0,
-                        help="factor on the logged times, for a run on a machine loaded otherwise "
-                        "than the table's; say how it was found in --note")
     parser.add_argument("--plan", type=int, metavar="SLOTS",
                         help="print the runner's schedule of the table on SLOTS job slots")
     parser.add_argument("--only", nargs="+", metavar="NAME",
@@ -102,7 +99,7 @@ def main():
             for name, value in found.items():
                 if args.only and name.split("@", 1)[0] not in args.only:
                     continue
-                seconds[name] = max(value * args.scale, seconds.get(name, 0.0))
+                seconds[name] = max(value, seconds.get(name, 0.0))
         kept = {}
         if args.update:
             kept = {name: value for name, value in read_table(args.out).items()
