@@ -1900,11 +1900,13 @@ These long tests keep their full length in CI:
 Order
 ~~~~~
 
-The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the servo model start at once, beside the four longest tests (QuadBox tests of six and seven switches), and the proofs start once every test listed as longer has started.
+The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the coverage subset start at once, beside the two longest tests (``quadbox_commit`` and ``bmc_redbox_gm``). The proofs start once every test listed as longer has started (at about 1,330 s in the plan), and the servo model near the end.
 
-``dv/tests/make_durations.py`` writes the table from the output of one or more full runs, keeping the longest time seen for each job, and its header says which run it comes from. At its end the runner names every job listed at 60 s or more that took half again as long as the table says. After a full run that changed the test list or the machine, or that named such jobs, we rewrite the table with::
+``dv/tests/make_durations.py`` writes the table from the output of one or more runs, keeping the longest time seen for each job, and its header says which run it comes from. At its end the runner names every job listed at 60 s or more that took half again as long as the table says. After a full run that changed the test list or the machine, or that named such jobs, we rewrite the table with::
 
    python3 dv/tests/make_durations.py ci.log --note "make ci, 8 slots, quiet machine"
+
+``--update`` keeps the table's figures for the jobs that the logs do not time (the steps of a ``make test`` log, for example), and ``--only`` takes some tests of a log. The runner prints each job's processor time beside its wall time. ``--cpu`` takes the processor time instead, for a run on a machine loaded past its cores, where a job's wall time says more about the load than about the job. Note that the simulator's cache holds the runs it has made, so a test repeated with the same stimulus takes a fraction of its first time. A run for the table must start from an empty cache (``SIM_CACHE=DIR`` with a new folder), as CI does on a clean clone.
 
 The same script plans a run from the table (``--plan SLOTS``, with ``--step NAME SLOTS SECONDS`` for each step and ``--only`` for a part of the list), in the runner's order, and prints the expected wall time and the idle slot time.
 
@@ -1913,56 +1915,97 @@ Failures and limits
 
 Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. A step runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
 
-Where the time goes
-~~~~~~~~~~~~~~~~~~~
+Time and plan
+~~~~~~~~~~~~~
 
-The last ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 min 12 s on the developers' machine, with the durations table rewritten from the run before: the runner took 2,086 s, the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s. The first ``.ci/run`` with the steps, which started the steps before every test, took 44 min 8 s. The runner took 2,618 s of it on eight slots, for 128 tests and the four steps: the proofs 264 s, the coverage subset 1,012 s, the mutants 1,486 s (54 rows, with the proof of row 44 alone 1,486 s) and the servo model 3 s. The table below is from the run before the steps, which took 2,964 s (49 minutes) from a clean clone, with the proofs beside ``make test`` and the servo model and the mutants after it. The stage times below come from its log. The lint and servo model figures were measured alone, and the mutant stage is what remains of the total.
+Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
+
+No ``.ci/run`` has been made with the CI forms, so the figures below are a plan from the durations table (``make_durations.py --plan 8``), not a measured run. The table keeps the wall times of the first CI run with the steps for every job whose form did not change. The 19 CI forms were run by ``make test-only NPROC=3`` from an empty simulator cache while other work kept the machine's load at 40 to 80 on eight cores, and the table takes the processor time of each (``--cpu``). All of them passed except ``quadbox_commit`` (see Known issues, section Failing tests).
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Wall time
-     - Jobs at once
-   * - lint and synthesis lint
-     - about 35 s
-     - 1
-   * - proofs, beside the tests
-     - 325 s
-     - 3
-   * - tests (125 jobs, 15,890 job-seconds)
-     - 1,993 s
-     - 8
-   * - servo model
-     - about 16 s
-     - 1
-   * - mutants (48 rows)
-     - about 920 s
-     - up to 8, with the proof of row 58 (about 760 s, two jobs) last
+   * - Job
+     - Table before (s)
+     - CI form (processor s)
+   * - ``quadbox_commit@1``
+     - 672
+     - 643
+   * - ``gen_two_step@1``
+     - 573
+     - 442
+   * - ``quadbox_r3@1``
+     - 519
+     - 421
+   * - ``quadbox_ring@1``
+     - 502
+     - 324
+   * - ``quadbox_r4@1``
+     - 480
+     - 369
+   * - ``quadbox_sync@1``
+     - 433
+     - 271
+   * - ``dup_close_copies@1``
+     - 342
+     - 99
+   * - ``commit_every_rx_cycle@1``
+     - 234
+     - 58
+   * - ``commit_rx_other_copy@1``
+     - 231
+     - 50
+   * - ``step_interlink@1``
+     - 228
+     - 44
+   * - ``prp_pair_model@1``
+     - 222
+     - 102
+   * - ``redbox_r2_sv@1``
+     - 195
+     - 31
+   * - ``redbox_prp_pair@1``
+     - 192
+     - 44
+   * - ``commit_every_tx_cycle@1``
+     - 172
+     - 52
+   * - ``commit_tx_cut_256@1``
+     - 155
+     - 26
+   * - ``ring_host_traffic@1``
+     - 154
+     - 35
+   * - ``ring_link_break@3``
+     - 152
+     - 40
+   * - ``commit_every_tx_cycle_256@1``
+     - 146
+     - 28
+   * - ``ring_sync@1``
+     - 144
+     - 31
 
-Replaying the logged test times in the old order (by switch count) leaves the eight test slots idle for only 57 slot-seconds, because that order already started the seven-switch tests first. The run used 19,017 CPU-seconds of the 23,712 that eight cores give in that time. Since the tests kept eight jobs on the eight cores (eleven while the proofs ran), nearly all of the 4,700 idle core-seconds fall in the serial stages, mostly in the mutant stage, where the proof of row 58 ran on after the simulated rows had ended. The last CI run on record took 3,149 s, with the proofs at 1,165 s beside the tests and three of them past their earlier limits.
+The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in their CI forms, and all tests together now take 9,899 slot-seconds of the table instead of 12,535. The QuadBox tests gained least, because starting and configuring seven switches and draining the network between phases cost the same whatever the frame count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plan on eight slots
+     - Runner
+   * - the table before, with the proofs at 264 s, the servo model at 3 s, the coverage subset at 1,012 s and the mutants at 900 s
+     - 2,389 s
+   * - the table of the CI forms, with the same steps
+     - 2,059 s
+   * - as above, with one more single-switch test of 120 s
+     - 2,074 s
+
+With about 30 s of installation, lint and synthesis lint before the runner, the plan comes to about 35 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. The plan is uncertain both ways:
+
+- ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, so the processor times of the CI forms are likely low against the wall times of the rest of the table.
+- The table's figures come from a run whose runner took 2,618 s, while the next ``.ci/run`` took 2,086 s, so the rest of the table is likely high.
+- The coverage subset now runs the CI forms of two commit sweeps, which took 8 to 11 minutes each in Verilator in their full forms. It was not run again, so its step keeps 1,012 s.
+
+The steps take 6,531 of the 16,430 slot-seconds of the plan. Most of the remaining test time is in tests whose span no frame count sets: the best-master and servo tests (``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``quadbox_gm``, ``gen_two_step_slave``, ``bmc_ring``), ``pdelay_ring``, ``reconfig_short`` and the fixed start of the network tests. ``ring_start`` configures and commits one switch after another, about 5.3 µs each, and every ``ring_drain`` waits 20 µs with the network quiet.
 
 The simulator's cache holds the elaborated design of each configuration, which takes a few seconds to make (about 7 CPU-seconds for seven switches) and is shared by every test of that configuration. It also lets a run that repeats an earlier run of the same configuration skip most of its work. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 214 after a run of itself with another seed and 28 when repeated, and ``init_phase`` took 95 CPU-seconds at first and 12 to 24 when repeated with another ``+rundir``, an extra plusarg, another ``+seed`` or another simulator seed, which left its run unchanged. CI runs each test once, so only the design is shared, and the rest of a test's time is its own simulation. No build is repeated per test that one per configuration would save. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
-
-Subset run and estimate
-~~~~~~~~~~~~~~~~~~~~~~~
-
-We ran a part of the list with the new runner on two slots, from an empty simulator cache, while other work kept the machine's eight cores at a load of 30 to 64: ``quadbox_sync`` (seven switches), seven single-switch tests, three unit testbenches and the servo model as a step.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Wall time
-   * - whole run, 11 jobs on 2 slots
-     - 1,216 s
-   * - ``quadbox_sync`` (677 s in the table)
-     - 1,216 s
-   * - the other 10 jobs, one after the other on the second slot
-     - about 890 s
-   * - ``commit_rx_other_copy``, the longest of them (156 s in the table)
-     - 780 s
-
-All 11 passed. The runner started the servo model (not in the table) and ``quadbox_sync`` first, then ``commit_rx_other_copy``, and the rest longest first. The planner gives 677 s for this part, bounded by ``quadbox_sync``. The seven-switch test took 1.8 times its listed time on this machine, which shows how far a loaded machine moves the figures.
-
-No full run of the new arrangement has been made, so the figures that follow are estimates by the planner from the table of the 49-minute run. With the proofs at 325 s and the mutants at 920 s in three slots each, the run takes 2,460 s after lint, about 42 minutes in all. With the proofs at 1,165 s, as on the last CI run, and a mutant stage half again as long (1,400 s) on its three slots, it takes 2,960 s, about 50 minutes. The table charges each step all its slots for its whole time, although the mutant stage of the 49-minute run used about two cores on average, so the real figure should lie near the lower end. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour cannot be reached by ordering alone on this machine.
