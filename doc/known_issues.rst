@@ -17,7 +17,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI within half an hour
-     - ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine (44 minutes in the run before, with the steps started first, and 3,149 s in the last CI run on record, on an earlier tree). ``make ci`` runs the proofs (213 s), the servo model, the coverage subset (912 s) and the mutants (1,305 s) as steps of the test runner, in one set of eight job slots with the 128 tests, longest first by ``dv/tests/test_durations.txt``, and the runner took 2,086 s. The tests alone take about 15,900 slot-seconds, 33 minutes on eight slots, so the half hour needs less simulation work, not another order.
+     - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` (not a measured run) gives 2,059 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 35 minutes with lint and installation (Verification, section Continuous integration). The tests now take 9,899 slot-seconds of the table instead of 12,535, and the steps take 6,531. Most of the rest lies in tests whose span no frame count sets (the best-master and servo tests, ``pdelay_ring`` and ``reconfig_short``) and in the start and drains of the network tests, which the CI forms do not shorten.
    * - 1,000 reconfigurations at 80 % load
      - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
    * - 400 MHz core clock at the slow corner, layout sign-off
