@@ -1913,7 +1913,7 @@ The same script plans a run from the table (``--plan SLOTS``, with ``--step NAME
 Failures and limits
 ~~~~~~~~~~~~~~~~~~~
 
-Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. A step runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
+Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. Every job runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
 
 Time and plan
 ~~~~~~~~~~~~~
