@@ -133,6 +133,7 @@ def run(job, root, build, timeout):
     reader = threading.Thread(target=lambda: text.append(proc.stdout.read()), daemon=True)
     reader.start()
     deadline = time.time() + timeout
+    late = False
     try:
         while True:
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
@@ -141,14 +142,16 @@ def run(job, root, build, timeout):
             if time.time() > deadline:
                 stop(proc)
                 _, status, usage = os.wait4(proc.pid, 0)
-                text.append(f"\nrun_tests: wall-clock limit of {timeout} s reached\n")
+                late = True
                 break
             time.sleep(0.5)
     finally:
         RUNNING.discard(proc)
-    proc.returncode = os.waitstatus_to_exitcode(status) if pid else -1
+    proc.returncode = -1 if late else os.waitstatus_to_exitcode(status)
     reader.join()
     output += "".join(text)
+    if late:
+        output += f"\nrun_tests: wall-clock limit of {timeout} s reached\n"
     return passed(job, proc.returncode, output), output, usage.ru_utime + usage.ru_stime
 
 
