@@ -233,5 +233,7 @@ function automatic int test_count(string name, int full);
   int value;
   if (!$value$plusargs({name, "=%d"}, value)) return full;
   rsp_tb_env::note($sformatf("+%s=%0d, %0d in the full form", name, value, full));
-  return value;
+  if (value >= 1) return value;
+  rsp_tb_log::error($sformatf("+%s=%0d leaves nothing to check", name, value));
+  return 1;
 endfunction
