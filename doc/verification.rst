@@ -2000,7 +2000,7 @@ The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in the
    * - as above, with one more single-switch test of 120 s
      - 2,074 s
 
-With about 30 s of installation, lint and synthesis lint before the runner, the plan comes to about 35 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. The plan is uncertain both ways:
+With lint and synthesis lint (about 35 s) before the runner, the plan comes to about 35 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. The plan is uncertain both ways:
 
 - ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, so the processor times of the CI forms are likely low against the wall times of the rest of the table.
 - The table's figures come from a run whose runner took 2,618 s, while the next ``.ci/run`` took 2,086 s, so the rest of the table is likely high.
