@@ -1017,7 +1017,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. With the CI forms of its two commit sweeps (``+stride=4``), ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` passed all 42 runs again and reached exactly the same figures. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -1887,7 +1887,7 @@ CI runs the longest tests in a shorter form. Such a test takes a frame, round or
      - ``+syncs=8 +rounds=2``
      - 8 Syncs after 2 rounds of traffic (24 after 6)
 
-The coverage subset ``dv/coverage/cov_ci.txt`` runs the CI forms of ``commit_rx_other_copy`` and ``commit_every_tx_cycle_256``. The full coverage list and the cover-point list run the full forms.
+The coverage subset ``dv/coverage/cov_ci.txt`` runs the CI forms of ``commit_rx_other_copy`` and ``commit_every_tx_cycle_256``, and with them reached the same line, branch and cover-point figures as with the full forms (Coverage, section Results). The full coverage list and the cover-point list run the full forms.
 
 These long tests keep their full length in CI:
 
@@ -2004,7 +2004,7 @@ With lint and synthesis lint (about 35 s) before the runner, the plan comes to a
 
 - ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, so the processor times of the CI forms are likely low against the wall times of the rest of the table.
 - The table's figures come from a run whose runner took 2,618 s, while the next ``.ci/run`` took 2,086 s, so the rest of the table is likely high.
-- The coverage subset now runs the CI forms of two commit sweeps, which took 8 to 11 minutes each in Verilator in their full forms. It was not run again, so its step keeps 1,012 s.
+- The coverage subset with the CI forms of two commit sweeps ran in 1,012 s on three cores of the loaded machine, which is also its figure in the table. On the footing of the CI run it should be shorter, because the two sweeps took 8 to 11 minutes each in their full forms and 109 s and 162 s now.
 
 The steps take 6,531 of the 16,430 slot-seconds of the plan. Most of the remaining test time is in tests whose span no frame count sets: the best-master and servo tests (``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``quadbox_gm``, ``gen_two_step_slave``, ``bmc_ring``), ``pdelay_ring``, ``reconfig_short`` and the fixed start of the network tests. ``ring_start`` configures and commits one switch after another, about 5.3 µs each, and every ``ring_drain`` waits 20 µs with the network quiet.
 
