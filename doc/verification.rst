@@ -1986,6 +1986,8 @@ No ``.ci/run`` has been made with the CI forms, so the figures below are a plan 
      - 144
      - 31
 
+The full forms of ``commit_every_rx_cycle``, ``commit_every_tx_cycle``, ``dup_close_copies``, ``prp_pair_model``, ``redbox_prp_pair``, ``redbox_r2_sv``, ``ring_sync`` and ``step_interlink`` ran after the change and passed (``make test-only LIST=dv/tests/cases/top_full.txt``), taking 1.4 to 4.2 times the processor time of their CI forms. The full forms of ``quadbox_r3`` and ``quadbox_commit`` passed before the change, whose code path without a plusarg is the same, and the other nine full forms were not run after it.
+
 The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in their CI forms, and all tests together now take 9,899 slot-seconds of the table instead of 12,535. The QuadBox tests gained least, because starting and configuring seven switches and draining the network between phases cost the same whatever the frame count.
 
 .. list-table::
@@ -2002,7 +2004,7 @@ The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in the
 
 With lint and synthesis lint (about 35 s) before the runner, the plan comes to about 35 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. The plan is uncertain both ways:
 
-- ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, so the processor times of the CI forms are likely low against the wall times of the rest of the table.
+- ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, and the eight full forms above took 0.4 to 0.8 times their table figures in processor time. So the processor times of the CI forms are likely low against the wall times of the rest of the table, most of all for the tests of one to four switches.
 - The table's figures come from a run whose runner took 2,618 s, while the next ``.ci/run`` took 2,086 s, so the rest of the table is likely high.
 - The coverage subset with the CI forms of two commit sweeps ran in 1,012 s on three cores of the loaded machine, which is also its figure in the table. On the footing of the CI run it should be shorter, because the two sweeps took 8 to 11 minutes each in their full forms and 109 s and 162 s now.
 
