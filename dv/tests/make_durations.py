@@ -9,20 +9,15 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = "dv/tests/test_durations.txt"
-RESULT = re.compile(r"^(?:PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s\b")
-# Summary line of make formal, for logs from before the proofs ran as a step of the test runner
-FORMAL = re.compile(r"^\d+ passed, \d+ failed, ([0-9.]+) s with \d+ at once")
+RESULT = re.compile(r"^(?:PASS|FAIL|KNOWN)\s+(\S+)\s+([0-9.]+) s\b(?:\s+([0-9.]+) cpu-s\b)?")
 
 
-def read_log(path):
+def read_log(path, cpu):
     seconds = {}
     for line in Path(path).read_text(errors="replace").splitlines():
         match = RESULT.match(line)
-        if match:
-            seconds[match.group(1)] = float(match.group(2))
-        match = FORMAL.match(line)
-        if match and "formal" not in seconds:
-            seconds["formal"] = float(match.group(1))
+        if match and (match.group(3) or not cpu):
+            seconds[match.group(1)] = float(match.group(3 if cpu else 2))
     return seconds
 
 
@@ -37,11 +32,12 @@ def read_table(path):
     return seconds
 
 
-def write_table(path, seconds, sources, note):
+def write_table(path, seconds, sources, note, updated):
     lines = [
         "# Expected wall time of each test in seconds, written by dv/tests/make_durations.py",
         f"# from the output of make test: {note}.",
-        f"# Built from {sources} run log(s), taking the longest time seen for each test.",
+        f"# Built from {sources} run log(s), taking the longest time seen for each test"
+        + (f", and the table before for the other {updated} jobs." if updated else "."),
         "# The test runner starts the longest tests first, and any test missing here first of all.",
     ]
     for name in sorted(seconds, key=lambda key: (-seconds[key], key)):
@@ -77,9 +73,15 @@ def main():
     parser.add_argument("logs", nargs="*", help="output of make test or make ci")
     parser.add_argument("--note", help="how the logged run was made, for the table's header")
     parser.add_argument("--out", default=str(ROOT / TABLE))
+    parser.add_argument("--update", action="store_true",
+                        help="keep the figures of the table for the jobs that the logs do not time")
+    parser.add_argument("--cpu", action="store_true",
+                        help="take each job's processor time rather than its wall time, for a "
+                        "run on a machine loaded past its cores")
     parser.add_argument("--plan", type=int, metavar="SLOTS",
                         help="print the runner's schedule of the table on SLOTS job slots")
-    parser.add_argument("--only", nargs="+", metavar="NAME", help="with --plan, these tests only")
+    parser.add_argument("--only", nargs="+", metavar="NAME",
+                        help="take these tests only from the logs, or plan these only")
     parser.add_argument("--step", nargs=3, action="append", default=[],
                         metavar=("NAME", "SLOTS", "SECONDS"),
                         help="with --plan, a step of the runner, its slots and its expected "
@@ -91,13 +93,20 @@ def main():
             sys.exit("make_durations: give --note, saying how the logged run was made")
         seconds = {}
         for log in args.logs:
-            found = read_log(log)
+            found = read_log(log, args.cpu)
             if not found:
                 sys.exit(f"make_durations: {log}: no test results")
             for name, value in found.items():
+                if args.only and name.split("@", 1)[0] not in args.only:
+                    continue
                 seconds[name] = max(value, seconds.get(name, 0.0))
-        write_table(args.out, seconds, len(args.logs), args.note)
-        print(f"make_durations: {len(seconds)} tests written to {args.out}")
+        kept = {}
+        if args.update:
+            kept = {name: value for name, value in read_table(args.out).items()
+                    if name not in seconds}
+        write_table(args.out, {**kept, **seconds}, len(args.logs), args.note, len(kept))
+        print(f"make_durations: {len(seconds)} jobs from the logs and {len(kept)} kept, "
+              f"written to {args.out}")
 
     if args.plan:
         listed = read_table(args.out)
