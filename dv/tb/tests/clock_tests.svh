@@ -77,11 +77,11 @@ task automatic clock_deliver(rsp_model_pkg::rsp_model_ring ring,
   realtime arrival;
 
   clock_wait_until(sent_at + transit * 1ns - 80ns);
-  while (phy.queued != 0 || phy.sending) #8ns;
-  if ($realtime == phy.last_rx_edge) #1ps;
+  while (phy.settled_queued() != 0 || phy.settled_sending()) #8ns;
 
-  // The driver starts at the next edge, and the switch samples the SFD eight edges later.
-  arrival = phy.last_rx_edge + 72ns;
+  // The driver starts on the first receive edge from this time step on, and the switch samples
+  // the SFD eight edges later, so 72 ns after the last edge before this time step.
+  arrival = phy.settled_rx_edge() + 72ns;
   if (frame.ptp_msg() == 4'h0) begin
     real correction = (arrival - sent_at) / 1ns - CLOCK_LINK_NS + ring.path_error_ns(hops);
     frame.set_ptp_correction(longint'(correction * 65536.0));
@@ -306,9 +306,9 @@ task automatic oc_failover_run(int held, int following);
 
   // Ticks of 1 us. Announces every 50 us from each grandmaster, qualified by two within 200
   // ticks and timed out after three missed; the buckets let both grandmasters through.
-  apb.write_ok(port_reg(0, REG_CLOCK_ID_HI), rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC) >> 32);
-  apb.write_ok(port_reg(0, REG_CLOCK_ID_LO), 32'(rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC)));
-  commit_ports(0, 7'h01);
+  apb.write_ok(REG_CLOCK_ID_HI, rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC) >> 32);
+  apb.write_ok(REG_CLOCK_ID_LO, 32'(rsp_model_pkg::model_clock_id(CLOCK_NODE_MAC)));
+  apb.write_ok(REG_CLOCK_COMMIT, 32'h1);
   apb.write_ok(REG_BMC_TICK, 32'd399);
   apb.write_ok(REG_BMC_QUAL, 32'd200);
   apb.write_ok(REG_BMC_TIMEOUT, 32'd150);
