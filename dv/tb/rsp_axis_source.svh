@@ -5,6 +5,7 @@
 //   src.wait_idle(max_ns), src.sent        frames fully accepted so far
 //   src.settled_queued(), settled_sent()   those counts as they stood when the time step began
 //   src.accepted[$], src.accept_times[$]   frames taken whole, and the edge of their last beat
+//   src.first_times[$]                     the edge of the first beat of those frames
 //   src.dropped                            frames abandoned because a core reset hit them
 // A frame does not start in core reset, and one that a core reset hits is abandoned, as a
 // host in the same reset would. A frame starts on the first clock edge after the time step of
@@ -19,6 +20,7 @@ class rsp_axis_source;
   int                        sent;
   int                        dropped;
   realtime                   accept_times[$];
+  realtime                   first_times[$];
   bytes_t                    accepted[$];
   realtime                   send_times[$];
 
@@ -91,6 +93,7 @@ class rsp_axis_source;
     bit cut;
     int idle;
     realtime queued_at;
+    realtime first;
     forever begin
       pending.get(packet);
       queued_at = send_times.pop_front();
@@ -127,6 +130,7 @@ class rsp_axis_source;
           @(posedge vif.clk);
           cut = vif.rst_n !== 1'b1;
         end while (vif.tready !== 1'b1 && !cut);
+        if (beat == 0) first = $realtime;
       end
       vif.tvalid <= 1'b0;
       vif.tlast  <= 1'b0;
@@ -136,6 +140,7 @@ class rsp_axis_source;
       if (cut) dropped++;
       else begin
         accept_times.push_back($realtime);
+        first_times.push_back(first);
         accepted.push_back(packet.data);
         sent++;
       end

@@ -62,8 +62,8 @@ class rsp_model_board;
     nodes[node].note_rx(port, frame);
   endfunction
 
-  function void note_host(int node, rsp_model_frame frame, int dest);
-    nodes[node].note_host(frame, dest);
+  function void note_host(int node, rsp_model_frame frame, int dest, realtime first = -1);
+    nodes[node].note_host(frame, dest, first);
   endfunction
 
   function void note_tx(int node, int port, rsp_model_frame frame, string pcap = "",

@@ -104,6 +104,7 @@ class rsp_model_event;
   rsp_model_rx         rx;
   rsp_model_frame      frame;
   int                  dest;  // pair of a host frame, or 2 + port for one port alone
+  realtime             first;  // first beat of a host frame, -1 when not known
   rsp_model_config     settings;
   rsp_model_proxy_read proxy_read;
 endclass
@@ -164,6 +165,7 @@ class rsp_model_node;
 
   rsp_model_entry table_entries[string];
   rsp_model_rx key_frames[string][$];  // every received copy of a key, for races
+  rsp_model_rx port_frames[int][$];  // every received frame of each port
   rsp_model_event events[$];
   rsp_model_expect expected[$];
   int own_removed;
@@ -227,11 +229,11 @@ class rsp_model_node;
   endfunction
 
   // A commit that changes the mode of a pair clears its proxy entries.
-  function void apply(rsp_model_config settings);
+  function void apply(rsp_model_config settings, realtime at);
     for (int q = 0; q < rsp_pkg::NUM_PAIRS; q++) begin
       if (settings.mode[q] != mode[q]) proxy_clear_pair(q);
     end
-    quadbox.apply(settings);
+    quadbox.apply(settings, at);
     mode = settings.mode;
     node_addr = settings.node_addr;
     net_id = settings.net_id;
@@ -475,6 +477,7 @@ class rsp_model_node;
     rx.hdr_time = frame.sfd_time + hdr_bytes * 8ns + hdr_delay;
     rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * 8ns + end_delay;
     if (frame.has_hsr() || frame.has_prp()) key_frames[rx.key].push_back(rx);
+    port_frames[port].push_back(rx);
     hdr.at   = rx.hdr_time;
     hdr.kind = EV_HDR;
     hdr.rx   = rx;
@@ -485,12 +488,13 @@ class rsp_model_node;
     events.push_back(fin);
   endfunction
 
-  function void note_host(rsp_model_frame frame, int dest);
+  function void note_host(rsp_model_frame frame, int dest, realtime first = -1);
     rsp_model_event host = new();
     host.at = frame.sfd_time;
     host.kind = EV_HOST;
     host.frame = frame;
     host.dest = dest;
+    host.first = first;
     events.push_back(host);
   endfunction
 
@@ -510,8 +514,8 @@ class rsp_model_node;
     case (event_now.kind)
       EV_HDR: header(event_now.rx);
       EV_END: finish(event_now.rx);
-      EV_HOST: host_send(event_now.frame, event_now.dest, event_now.at);
-      EV_CONFIG: apply(event_now.settings);
+      EV_HOST: host_send(event_now.frame, event_now.dest, event_now.at, event_now.first);
+      EV_CONFIG: apply(event_now.settings, event_now.at);
       EV_PROXY_READ: check_proxy_read(event_now.proxy_read, event_now.at);
       default: ;
     endcase
@@ -838,8 +842,10 @@ class rsp_model_node;
   // LOCAL FRAMES
   // A redundant host frame is padded to 60 bytes before its tag is inserted. In both RedBox
   // modes it also leaves the interlink, untagged or with this RedBox's trailer.
-  function void host_send(rsp_model_frame frame, int dest, realtime now);
+  function void host_send(rsp_model_frame frame, int dest, realtime now, realtime first = -1);
     int pair = dest;
+    bit box_may;
+    bit box_must;
     rsp_model_frame out;
     if (dest >= rsp_pkg::NUM_PAIRS) begin
       int port = dest - rsp_pkg::NUM_PAIRS;
@@ -863,17 +869,29 @@ class rsp_model_node;
       if (enable[port])
         add(port, out, 1'b1, 1'b0, 1'b0, rsp_pkg::HOST_PORT, now, out.ptp_correction());
     end
-    if (mode[pair] == rsp_pkg::MODE_QUADBOX) begin
+
+    // The set of port A makes the pair a QuadBox pair, at an instant of the host frame that the
+    // specification leaves open, so the frame's whole span counts. Each port of the other ring
+    // counts by its own set at the decision.
+    quadbox.port_member(2 * pair, first < 0 ? now : first, now + race_window, box_may, box_must);
+    if (box_may) begin
       int other = 1 - pair;
-      bit sure = !quadbox.in_flux(now, now);
+      bit open = 1'b0;
       for (int side = 0; side < 2; side++) begin
         int port = 2 * other + side;
+        bit may;
+        bit must;
+        quadbox.port_member(port, now, now + race_window, may, must);
         out = frame.copy();
         out.pad();
         out.insert_hsr_tag(tag_path(port), seq);
-        if (enable[port] && (quadbox.member(other) || !sure))
-          add(port, out, sure, 1'b0, 1'b0, rsp_pkg::HOST_PORT, now, out.ptp_correction());
+        if (enable[port] && may) begin
+          add(port, out, box_must && must, 1'b0, 1'b0, rsp_pkg::HOST_PORT, now,
+              out.ptp_correction());
+          open |= !(box_must && must);
+        end
       end
+      quadbox.host_open += open;
       register(other, frame.src(), seq, frame.is_ptp(), now);
     end
     if (redbox(pair) && enable[interlink_of(pair)]) begin

@@ -83,7 +83,8 @@ class rsp_model_probe;
           continue;
         end
         host_frames[i].frame.sfd_time = source.accept_times[host_frames[i].index];
-        board.note_host(node, host_frames[i].frame, host_frames[i].dest);
+        board.note_host(node, host_frames[i].frame, host_frames[i].dest,
+                        source.first_times[host_frames[i].index]);
       end
     end
   endfunction

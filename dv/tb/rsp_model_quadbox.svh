@@ -11,6 +11,15 @@ class rsp_model_quadbox;
   realtime flux_from[$];
   realtime flux_to[$];
 
+  // Membership commits made during traffic, from the model's commit time to the end of the
+  // COMMIT write, with the QuadBox pairs before and after
+  realtime commit_from[$];
+  realtime commit_written[$];
+  bit [rsp_pkg::NUM_PAIRS-1:0] member_before[$];
+  bit [rsp_pkg::NUM_PAIRS-1:0] member_after[$];
+  bit commit_seen[$];  // the replay has applied it
+  int host_open = 0;  // host frames whose copies into the other ring a commit left open
+
   function new(rsp_model_node owner);
     node = owner;
   endfunction
@@ -18,6 +27,14 @@ class rsp_model_quadbox;
   function void add_flux(realtime from, realtime to);
     flux_from.push_back(from);
     flux_to.push_back(to);
+  endfunction
+
+  function void add_commit(realtime from, realtime written);
+    commit_from.push_back(from);
+    commit_written.push_back(written);
+    member_before.push_back('0);
+    member_after.push_back('0);
+    commit_seen.push_back(1'b0);
   endfunction
 
   function bit in_flux(realtime from, realtime to);
@@ -44,11 +61,48 @@ class rsp_model_quadbox;
   endfunction
 
   // Old entries never discard after a commit that changes membership.
-  function void apply(rsp_model_config settings);
-    bit changed = 1'b0;
-    for (int q = 0; q < rsp_pkg::NUM_PAIRS; q++)
-    changed |= (settings.mode[q] == rsp_pkg::MODE_QUADBOX) != member(q);
-    if (changed) node.table_entries.delete();
+  function void apply(rsp_model_config settings, realtime at);
+    bit [rsp_pkg::NUM_PAIRS-1:0] was;
+    bit [rsp_pkg::NUM_PAIRS-1:0] now;
+    for (int q = 0; q < rsp_pkg::NUM_PAIRS; q++) begin
+      was[q] = member(q);
+      now[q] = settings.mode[q] == rsp_pkg::MODE_QUADBOX;
+    end
+    foreach (commit_from[k]) begin
+      if (commit_from[k] != at) continue;
+      member_before[k] = was;
+      member_after[k]  = now;
+      commit_seen[k]   = 1'b1;
+    end
+    if (was != now) node.table_entries.delete();
+  endfunction
+
+  // ADOPTION OF A COMMIT
+  // A port takes the new set at its first ingress frame boundary after the COMMIT write. A frame
+  // whose SFD comes before the write, or within the race window after it, may hold the port to
+  // that frame's end.
+  function realtime adopted_by(int index, int port);
+    realtime last = commit_written[index];
+    if (!node.port_frames.exists(port)) return last + node.race_window;
+    foreach (node.port_frames[port][i]) begin
+      rsp_model_rx rx = node.port_frames[port][i];
+      if (rx.frame.sfd_time <= commit_written[index] + node.race_window && rx.end_time > last)
+        last = rx.end_time;
+    end
+    return last + node.race_window;
+  endfunction
+
+  // Whether the active set of the port may and must be a QuadBox set somewhere in [from, to].
+  // Outside every commit's window the set is the one the replay has applied.
+  function void port_member(int port, realtime from, realtime to, output bit may, output bit must);
+    int pair = node.pair_of(port);
+    may  = member(pair);
+    must = may;
+    foreach (commit_from[k]) begin
+      if (!commit_seen[k] || to < commit_from[k] || from > adopted_by(k, port)) continue;
+      may  = member_before[k][pair] || member_after[k][pair];
+      must = member_before[k][pair] && member_after[k][pair];
+    end
   endfunction
 
   // HEADER TIME

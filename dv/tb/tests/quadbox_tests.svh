@@ -507,12 +507,32 @@ task automatic qb_commit_during(mode_e mode);
       model.commit_at(start);
       commit_ports(0, 7'h3F);
       model.quadbox.add_flux(start - 5us, $realtime + 5us);
+      model.quadbox.add_commit(start, commit_written_at);
     end
   join
   rsp_tb_env::note($sformatf(
                    "box committed to %s in %0.1f us", mode.name(), ($realtime - start) / 1us));
   ring_drain();
 endtask
+
+// Latest time at which each ring port of the box may take the set of each commit, and the box's
+// host frames that met such a window
+function automatic void qb_note_adoption();
+  rsp_model_pkg::rsp_model_quadbox rules = model_board.nodes[0].quadbox;
+  foreach (rules.commit_from[k]) begin
+    string ports = "";
+    for (int port = 0; port < NUM_RING; port++)
+      ports = {ports, $sformatf(" %0.3f", rules.adopted_by(k, port) / 1us)};
+    rsp_tb_env::note($sformatf(
+                     "box commit %0d: written at %0.3f us, ports 0 to 3 adopt by%s us",
+                     k,
+                     rules.commit_written[k] / 1us,
+                     ports
+                     ));
+  end
+  rsp_tb_env::note($sformatf(
+                   "box n0: %0d host frames left open into the other ring", rules.host_open));
+endfunction
 
 task automatic test_quadbox_commit();
   int rounds = test_count("rounds", 4);
@@ -530,5 +550,6 @@ task automatic test_quadbox_commit();
   foreach (qb_sent[i]) qb_sent[i].checked = !qb_is_box(qb_sent[i].sender);
   ring_check();
   qb_note_open();
+  qb_note_adoption();
   qb_check_hosts_in_ring("quadbox_commit");
 endtask

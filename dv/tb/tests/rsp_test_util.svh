@@ -9,6 +9,8 @@ localparam int INIT_CYCLES = 4352;
 
 typedef int unsigned counters_t[NUM_COUNTERS];
 
+realtime commit_written_at = -1;  // end of the last COMMIT write of commit_ports
+
 // BRING-UP
 task automatic wait_init_done(int node, output longint last_busy, output longint first_done);
   rsp_node              sw = rsp_tb_env::node(node);
@@ -52,6 +54,7 @@ task automatic commit_ports(int node, bit [6:0] mask, int max_cycles = 40_000);
   bit            [31:0] pending;
   bit            [31:0] status;
   apb.write_ok(REG_COMMIT, {25'h0, mask});
+  commit_written_at = $realtime;
   do begin
     apb.read_ok(REG_COMMIT, pending);
     apb.read_ok(REG_STATUS, status);
