@@ -312,13 +312,15 @@ RedBox pairs
   Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end, and a unicast to a proxy node of the pair found at its header stays off the ring. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
 
 QuadBox
-  The QuadBox rules sit in ``rsp_model_quadbox`` (``dv/tb/rsp_model_quadbox.svh``, one per node), which the node model calls for every tagged ring frame of a QuadBox that is not the node's own. Untagged frames, own frames and host frames follow the HSR node rules. The four ring ports share one table entry per key. A group frame or a unicast for another node goes to the other port of its ring and to both ports of the other ring, with the tag as received, while each of those ports is enabled and the other pair is in QuadBox mode. With ``CUT_THROUGH`` set all of them are granted at the header, otherwise at the good end. Sync and Announce follow the same path unless they are for the node address, and never mark their arrival port. A two-step Sync is released by the step converter model to the same ports. A header grant races with every other copy of the key whose header falls within 400 ns on another ring port, and an end-time decision races with every copy that ends within 400 ns, because every ring port of a QuadBox is a destination of the other three. A frame counts ``UNIQUE`` when a copy was granted to the host or to the other ring, and ``DUPLICATE`` when none was. A commit that changes QuadBox membership clears the model's table, as the epoch change does in the switch.
+  The QuadBox rules sit in ``rsp_model_quadbox`` (``dv/tb/rsp_model_quadbox.svh``, one per node), which the node model calls for every tagged ring frame of a QuadBox that is not the node's own. Untagged frames and own frames follow the HSR node rules. A host frame for a QuadBox pair leaves both ports of its pair and, while the other pair is in QuadBox mode, both ports of the other ring, all with one sequence number. The four ring ports share one table entry per key. A group frame or a unicast for another node goes to the other port of its ring and to both ports of the other ring, with the tag as received, while each of those ports is enabled and the other pair is in QuadBox mode. With ``CUT_THROUGH`` set all of them are granted at the header, otherwise at the good end. Sync and Announce follow the same path unless they are for the node address, and never mark their arrival port. A two-step Sync is released by the step converter model to the same ports. A header grant races with every other copy of the key whose header falls within 400 ns on another ring port, and an end-time decision races with every copy that ends within 400 ns, because every ring port of a QuadBox is a destination of the other three. A frame counts ``UNIQUE`` when a copy was granted to the host or to the other ring, and ``DUPLICATE`` when none was. A commit that changes QuadBox membership clears the model's table, as the epoch change does in the switch.
 
 Proxy node table
   The model keeps the 32 sets of four ways with the hash of the interface specification, learns into the lowest free way and counts misses and overflows. An entry ages out between ``PROXY_FORGET`` - 1 and ``PROXY_FORGET`` ticks after its last learn plus 128 cycles, depending on where the tick boundaries fall. A lookup or register read inside that window cannot be decided and fails the test, so tests place them outside it. Register reads and ``PROXY_CTRL`` writes are handed to the model with their time (``note_proxy_read``), and the replay compares every entry read with its own table at that time, including the age within one tick.
 
 Configuration changes
   A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled. The one exception is a QuadBox commit during traffic: the test hands the model the time from 5 µs before the ``COMMIT`` write to 5 µs after the commit is done (``quadbox.add_flux``), and every copy of a frame received in that time at that node is decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass.
+
+  Host frames of the box are held to the specification's window instead. The test also hands the model the end of the ``COMMIT`` write (``quadbox.add_commit``). A ring port may hold either set from the time handed to ``commit_at``, just before the write, until 400 ns after the modelled end of the frame it was receiving at the write, or 400 ns after the write when it was idle. A frame whose SFD comes up to 400 ns after the write counts as received at the write, to cover the receive pipeline. A host frame makes its pair a QuadBox pair when port A may hold a QuadBox set at any time from its first beat to 400 ns after its last beat, because the specification does not say at which point of the frame the set is read. Its copies into the other ring then go to the ports that may hold a QuadBox set at the decision, and they are required only when port A and that port are QuadBox ports under the old set and the new one alike. Outside these windows the copies into the other ring are required or absent as the applied set says.
 
 Counters
   The model counts ``OWN`` and ``WRONG_LAN`` per port exactly. For ``UNIQUE`` and ``DUPLICATE`` it keeps a lowest and a highest count per port, because a copy whose timing against another copy decides its grant may count either way. The counting follows the rules of the RedBox and QuadBox modes and is checked only on ports of RedBox pairs and QuadBoxes.
@@ -496,7 +498,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - Transparent clock across the box
    * - ``quadbox_commit``
      - 7
-     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Copies of frames at the box near the commits are optional, and the box's host may take such a frame up to three times, once in each epoch of domain 0 and once in domain 1, since an entry of another domain or an earlier epoch never discards a frame. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
+     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Ring copies at the box near the commits are optional, and the box's host may take such a frame up to three times, once in each epoch of domain 0 and once in domain 1, since an entry of another domain or an earlier epoch never discards a frame. The box's own host frames must leave both ports of their pair, and their copies into the other ring are optional only while port A of their pair or the egress port may still hold either set (section Reference model, Configuration changes). The log gives the time by which each ring port may take each set and the number of host frames left open. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
      - Commit of QuadBox membership
    * - ``quadbox_gm``
      - 7
@@ -1938,7 +1940,9 @@ Time and plan
 
 Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
 
-No ``.ci/run`` has been made with the CI forms, so the figures below are a plan from the durations table (``make_durations.py --plan 8``), not a measured run. The table keeps the wall times of the first CI run with the steps for every job whose form did not change. The 19 CI forms were run by ``make test-only NPROC=3`` from an empty simulator cache while other work kept the machine's load at 40 to 80 on eight cores, and the table takes the processor time of each (``--cpu``). All of them passed except ``quadbox_commit`` (see Known issues, section Failing tests).
+No ``.ci/run`` has been made with the CI forms, so the figures below are a plan from the durations table (``make_durations.py --plan 8``), not a measured run. The table keeps the wall times of the first CI run with the steps for every job whose form did not change. The 19 CI forms were run by ``make test-only NPROC=3`` from an empty simulator cache while other work kept the machine's load at 40 to 80 on eight cores, and the table takes the processor time of each (``--cpu``). All of them passed except ``quadbox_commit``, whose model did not yet follow the window in which the box's host frames may take either set.
+
+With that window in the model (section Reference model, Configuration changes), ``make test-only`` passed both forms of ``quadbox_commit`` seed 1 at load averages of 28 to 61 on eight cores: the CI form in 350 s (353 processor seconds, 204 copies at the box required and 545 optional, 4 host frames left open) and the full form of ``dv/tests/cases/top_full.txt`` in 336 s (433 processor seconds, 342 required, 514 optional and 4 host frames left open). ``quadbox_smoke``, ``quadbox_return``, ``quadbox_host_both`` and ``quadbox_ring`` passed with it. In the CI form the box sent sequence number 7 (``TDEST`` pair 1, last beat 56 ns after the ``COMMIT`` write) into both rings, and numbers 15 and 16 (``TDEST`` pair 0, last beats 56 ns and 1.25 µs after the write back to QuadBox mode) into ring 1 only, while ports 2 and 3 were still receiving frames that ended about 201 µs and 205 µs. A copy of the model that let every port take the set 400 ns after the write, whatever it was receiving, failed the same run, because it required number 16 on ports 2 and 3.
 
 .. list-table::
    :header-rows: 1
