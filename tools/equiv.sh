@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Equivalence of a netlist of rsp_top with its RTL, guided by the stages of synthesis.
+# Equivalence of a netlist of rsp_top, or of one unit, with its RTL, guided by the stages of synthesis.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -10,10 +10,16 @@ case "$build" in
 esac
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
 
-netlist="${1:-$build/pnr/rsp_top/results/asap7/rsp_top/base/6_final.v}"
+top="${3:-rsp_top}"
+netlist="${1:-$build/pnr/$top/results/asap7/$top/base/6_final.v}"
 name="${2:-routed}"
+shift $(( $# < 3 ? $# : 3 ))
 stages="$build/synth/stages"
 work="$build/equiv/$name"
+if [[ "$top" != rsp_top ]]; then
+  stages="$build/synth/$top/stages"
+  work="$build/equiv/$top/$name"
+fi
 inputs="$work/in"
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
 
@@ -50,7 +56,11 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
-(cd "$root" && gatesyn ref --top rsp_top -D RSP_MACROS "${lib_args[@]}" \
+parameter_args=()
+for parameter in "$@"; do
+  parameter_args+=(-G "$parameter")
+done
+(cd "$root" && gatesyn ref --top "$top" -D RSP_MACROS "${parameter_args[@]}" "${lib_args[@]}" \
   --findings "$inputs/findings.txt" -o "$inputs/ref.v" "${sources[@]}") 2>&1 | tee "$work/ref.log"
 
 cp "$netlist" "$inputs/net.v"
@@ -63,20 +73,37 @@ if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; the
   golden_x=dont_care
 fi
 # Synthesis sets registers that no reset sets to constants, so both designs are compared after
-# the resets of the specification. Several clocks, so the pulse guard is off.
+# the resets of the specification.
 lib_list="$(printf "'in/libs/%s', " $(cd "$inputs/libs" && ls))"
 clock_list="'clk'"
 reset_list="rst_n: 0"
-for port in 0 1 2 3 4 5; do
-  clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
-  reset_list+=", 'gmii_rx_rst_n[$port]': 0, 'gmii_tx_rst_n[$port]': 0"
-done
+if [[ "$top" == rsp_top ]]; then
+  for port in 0 1 2 3 4 5; do
+    clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
+    reset_list+=", 'gmii_rx_rst_n[$port]': 0, 'gmii_tx_rst_n[$port]': 0"
+  done
+else
+  for side in rx tx; do
+    if grep -Eq "^\s*input gmii_${side}_clk;" "$inputs/net.v"; then
+      clock_list+=", 'gmii_${side}_clk'"
+      reset_list+=", 'gmii_${side}_rst_n': 0"
+    fi
+  done
+  if ! grep -Eq '^\s*input rst_n;' "$inputs/net.v"; then
+    reset_list=""
+  fi
+fi
+# The pulse guard is only switched off where there are several clocks.
+control_rule=""
+if [[ "$clock_list" == *,* ]]; then
+  control_rule="control_rule: off"
+fi
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'rsp_top'
-verilog_design2_top: 'rsp_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: reset
 reset: {$reset_list}
@@ -84,7 +111,7 @@ reset_cycles: 4
 golden_x: $golden_x
 coarse_cells: true
 clock: [$clock_list]
-control_rule: off
+$control_rule
 hints: ['in/stages']
 threads: ${NPROC:-2}
 budget_wall_s: ${EQUIV_BUDGET:-3600}

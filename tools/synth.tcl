@@ -1,4 +1,6 @@
 set out [lindex $argv 0]
+set top [expr {[llength $argv] > 1 ? [lindex $argv 1] : "rsp_top"}]
+set parameters [lrange $argv 2 end]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # LIBRARIES
@@ -23,7 +25,11 @@ foreach list {rtl/rsp_top.f rtl/rsp_macros.f} {
   }
   close $handle
 }
-read_rtl -top rsp_top -define RSP_MACROS {*}$sources
+set parameter_args {}
+foreach parameter $parameters {
+  lappend parameter_args -parameter $parameter
+}
+read_rtl -top $top -define RSP_MACROS {*}$parameter_args {*}$sources
 
 # DESIGN
 # Modules keep their names but are optimised across their borders, so area and
@@ -39,11 +45,15 @@ set_reset_inputs {rst_n gmii_rx_rst_n gmii_tx_rst_n}
 set_design_rules -same_polarity -keep_power_up 4
 set_thread_count [expr {[info exists ::env(NPROC)] ? $::env(NPROC) : 2}]
 
-read_sdc syn/rsp_top.sdc
+# XOR and XNOR cells are left out. Their fast-corner arcs are grouped unlike the
+# slow corner's, and layout timing drops the unmatched group with a warning.
+set_dont_use {XOR2* XNOR2*}
+
+read_sdc [expr {$top eq "rsp_top" ? "syn/rsp_top.sdc" : "syn/rsp_unit.sdc"}]
 synthesize -stages $out/stages
 
 # NETLIST AND REPORTS
-write_netlist -flat $out/rsp_top_net.v
+write_netlist -flat $out/${top}_net.v
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt

@@ -10,7 +10,7 @@ SIM_RUN = poppy sim --cache $(SIM_CACHE) --timescale 1ns/1ps
 # driven nets are refused.
 ELAB_RUN = gatesyn lint --rules chip --no-latches
 
-# Synthesis of the whole top at the slow corner, with per-unit reports.
+# Synthesis at the slow corner, of the whole top or of the unit named after it.
 SYNTH_RUN = bash tools/synth.sh
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
