@@ -18,7 +18,7 @@ export SIM_RUN BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci ci-long lint lint-verilator lint-slang regs regs-check hash hash-check test test-unit test-top test-only \
 	test-unit-verilator test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
-	tc-accuracy oc-accuracy failover reconfig pnr pnr-units equiv netlist-test netlist-reset signoff clean
+	tc-accuracy oc-accuracy failover reconfig synth-units pnr pnr-top equiv equiv-top netlist-test netlist-reset signoff clean
 
 # CI
 ci: lint elab
@@ -168,26 +168,56 @@ synth:
 	bash tools/synth.sh
 
 # LAYOUT AND SIGN-OFF (outside CI)
-# The flow runs on NUM_CORES cores.
+# Every unit that rsp_top instantiates is laid out and checked alone, as listed with its
+# parameters in syn/units.txt. UNITS picks some of them. The flow runs on NUM_CORES cores.
 NUM_CORES ?= 4
+UNIT_LIST = syn/units.txt
+UNITS ?= $(shell cut -d' ' -f1 $(UNIT_LIST))
 LAYOUT_TOP ?= rsp_top
 LAYOUT_NETLIST ?= $(BUILD)/synth/rsp_top_net.v
 ROUTED_NETLIST = $(BUILD)/pnr/$(LAYOUT_TOP)/results/asap7/$(LAYOUT_TOP)/base/6_final.v
-export NUM_CORES LAYOUT_TOP LAYOUT_NETLIST
+export NUM_CORES
+
+unit_parameters = $(wordlist 2,99,$(shell grep -E '^$(1)( |$$)' $(UNIT_LIST)))
 
 $(LAYOUT_NETLIST):
 	bash tools/synth.sh
 
-pnr: $(LAYOUT_NETLIST)
-	$(PNR_RUN)
+synth-units:
+	$(foreach unit,$(UNITS),$(SYNTH_RUN) $(unit) $(call unit_parameters,$(unit));)
+
+# A unit that fails is reported and the others still run. The recipe fails at the end.
+pnr:
+	failed=""; \
+	for unit in $(UNITS); do \
+	  netlist=$(BUILD)/synth/$$unit/$${unit}_net.v; \
+	  [[ -f $$netlist ]] || $(SYNTH_RUN) $$unit $$(grep -E "^$$unit( |$$)" $(UNIT_LIST) | cut -s -d' ' -f2-); \
+	  LAYOUT_TOP=$$unit LAYOUT_NETLIST=$$netlist $(PNR_RUN) > /dev/null || true; \
+	  python3 syn/check_layout.py $(BUILD)/pnr/$$unit --design $$unit | tee $(BUILD)/pnr/$$unit/check.txt \
+	    || failed="$$failed $$unit"; \
+	done; \
+	[[ -z "$$failed" ]] || { echo "layout failed:$$failed"; exit 1; }
+
+pnr-top: $(LAYOUT_NETLIST)
+	LAYOUT_TOP=$(LAYOUT_TOP) LAYOUT_NETLIST=$(LAYOUT_NETLIST) $(PNR_RUN)
 	python3 syn/check_layout.py $(BUILD)/pnr/$(LAYOUT_TOP) --design $(LAYOUT_TOP) \
 		| tee $(BUILD)/pnr/$(LAYOUT_TOP)/check.txt
 
-# Synthesis's netlist is checked alone with EQUIV_NETLIST=$(BUILD)/synth/rsp_top_net.v EQUIV_NAME=synth.
+# Each routed unit against its RTL. Only a proof passes.
+equiv:
+	failed=""; \
+	for unit in $(UNITS); do \
+	  $(EQUIV_RUN) $(BUILD)/pnr/$$unit/results/asap7/$$unit/base/6_final.v routed $$unit \
+	    $$(grep -E "^$$unit( |$$)" $(UNIT_LIST) | cut -s -d' ' -f2-) > /dev/null 2>&1 \
+	    && echo "PASS $$unit" || { echo "FAIL $$unit"; failed="$$failed $$unit"; }; \
+	done; \
+	[[ -z "$$failed" ]] || { echo "equivalence failed:$$failed"; exit 1; }
+
+# Synthesis's netlist of the whole top is checked alone with EQUIV_NETLIST=$(BUILD)/synth/rsp_top_net.v EQUIV_NAME=synth.
 EQUIV_NETLIST ?= $(ROUTED_NETLIST)
 EQUIV_NAME ?= routed
 
-equiv:
+equiv-top:
 	$(EQUIV_RUN) $(EQUIV_NETLIST) $(EQUIV_NAME)
 
 # NETLIST SIMULATION (outside CI)

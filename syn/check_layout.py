@@ -7,8 +7,8 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-CLOCK_PERIODS = {"clk": 2500.0}
-CLOCK_PERIODS.update({f"gmii_{side}_clk_{port}": 8000.0 for side in ("rx", "tx") for port in range(6)})
+TOP_CLOCKS = ["clk"] + [f"gmii_{side}_clk_{port}" for side in ("rx", "tx") for port in range(6)]
+UNIT_CLOCKS = ("clk", "gmii_rx_clk", "gmii_tx_clk")
 SECTIONS = ("slack", "cells", "wiring", "end")
 
 
@@ -36,9 +36,24 @@ def read_signoff(path, faults):
     return slack, counts
 
 
-def check_slack(slack, faults):
+def clock_period(clock):
+    return 2500.0 if clock == "clk" else 8000.0
+
+
+def expected_clocks(design, netlist, faults):
+    if design == "rsp_top":
+        return TOP_CLOCKS
+    if not netlist.exists():
+        faults.append(f"{netlist.name} missing")
+        return ["clk"]
+    inputs = set(re.findall(r"^\s*input\s+(\w+)\s*;", netlist.read_text(), re.MULTILINE))
+    return [clock for clock in UNIT_CLOCKS if clock in inputs]
+
+
+def check_slack(slack, clocks, faults):
     for corner in CORNERS:
-        for clock, period in CLOCK_PERIODS.items():
+        for clock in clocks:
+            period = clock_period(clock)
             if (corner, clock) not in slack:
                 faults.append(f"{corner} {clock}: no slack reported")
                 continue
@@ -88,7 +103,8 @@ def main():
         print(f"FAIL {args.design}: {signoff.name} missing")
         return 1
     slack, counts = read_signoff(signoff, faults)
-    check_slack(slack, faults)
+    netlist = args.work / "results" / "asap7" / args.design / "base" / "6_final.v"
+    check_slack(slack, expected_clocks(args.design, netlist, faults), faults)
     violations = check_drc(reports, logs, faults)
     if counts.get("unrouted", 1) != 0:
         faults.append(f"{counts.get('unrouted', 'no')} unrouted nets")

@@ -3,7 +3,7 @@ syn_dir := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export PLATFORM = asap7
 export DESIGN_NAME ?= rsp_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-export SDC_FILE = $(syn_dir)rsp_top.sdc
+export SDC_FILE = $(syn_dir)$(if $(filter rsp_top,$(DESIGN_NAME)),rsp_top.sdc,rsp_unit.sdc)
 
 # MACROS
 ram_macros = fakeram7_2048x39 fakeram_256x64 fakeregfile_128x64
@@ -31,6 +31,13 @@ export PLACE_DENSITY ?= 0.60
 # track. A 2 um halo left too few M5 tracks for the register files' 211 pins, so
 # the halo is widened at the sides. The edges above and below carry no pins.
 export MACRO_PLACE_HALO = 6 3
+
+# PINS
+# Units have several thousand port bits on a small core, so pins go on two layers
+# each way at every track.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 # Hold is repaired with margin, because repair works on wires estimated from global

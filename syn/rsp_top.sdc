@@ -11,7 +11,9 @@ for {set port 0} {$port < $num_gmii} {incr port} {
   create_clock -name gmii_rx_clk_$port -period $gmii_period [get_ports "gmii_rx_clk\[$port\]"]
   create_clock -name gmii_tx_clk_$port -period $gmii_period [get_ports "gmii_tx_clk\[$port\]"]
 }
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty -setup 50 [all_clocks]
+# A hold check compares two edges of one clock cycle, so period jitter does not enter it and only the clock-tree skew margin is kept.
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # CLOCK CROSSINGS
 # Data passes between a port clock and the core only through the gray-coded FIFO
