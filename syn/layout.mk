@@ -39,6 +39,12 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# PIN ACCESS
+# The register file abstract has wide M4 power rails 24 nm inside its pin ends, so
+# any via centred on a pin breaks their spacing. Via cuts are blocked over the pin
+# column, and the router enters each pin on M4 from outside the macro.
+export PRE_DETAIL_ROUTE_TCL = $(syn_dir)layout_pin_access.tcl
+
 # TIMING REPAIR
 # Hold is repaired with margin, because repair works on wires estimated from global
 # routing and the final timing uses extracted ones.
