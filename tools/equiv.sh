@@ -72,31 +72,33 @@ golden_x=free
 if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; then
   golden_x=dont_care
 fi
-# Synthesis sets registers that no reset sets to constants, so both designs are compared after
-# the resets of the specification.
 lib_list="$(printf "'in/libs/%s', " $(cd "$inputs/libs" && ls))"
 clock_list="'clk'"
-reset_list="rst_n: 0"
 if [[ "$top" == rsp_top ]]; then
   for port in 0 1 2 3 4 5; do
     clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
-    reset_list+=", 'gmii_rx_rst_n[$port]': 0, 'gmii_tx_rst_n[$port]': 0"
   done
 else
   for side in rx tx; do
     if grep -Eq "^\s*input gmii_${side}_clk;" "$inputs/net.v"; then
       clock_list+=", 'gmii_${side}_clk'"
-      reset_list+=", 'gmii_${side}_rst_n': 0"
     fi
   done
-  if ! grep -Eq '^\s*input rst_n;' "$inputs/net.v"; then
-    reset_list=""
-  fi
 fi
-# The pulse guard is only switched off where there are several clocks.
-control_rule=""
+
+# Synthesis sets registers that no reset sets to constants, so a design of one clock
+# is compared after the reset of the specification. With several clocks the reset
+# cycles cannot be counted on one clock, so the check runs in mode replace: after four
+# rounds of every clock, each power-up of the netlist must act as some power-up of the
+# RTL. The rounds themselves are not compared, and the pulse guard is off.
+mode_lines="mode: reset
+reset: {rst_n: 0}
+reset_cycles: 4"
 if [[ "$clock_list" == *,* ]]; then
-  control_rule="control_rule: off"
+  mode_lines="mode: replace
+settle_on: each_clock
+settle_ticks: 4
+control_rule: off"
 fi
 cat > "$work/job.yaml" <<JOB
 input_paths:
@@ -105,13 +107,10 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
-mode: reset
-reset: {$reset_list}
-reset_cycles: 4
+$mode_lines
 golden_x: $golden_x
 coarse_cells: true
 clock: [$clock_list]
-$control_rule
 hints: ['in/stages']
 threads: ${NPROC:-2}
 budget_wall_s: ${EQUIV_BUDGET:-3600}
