@@ -75,6 +75,26 @@ a depth that is not a power of two (224 x 32, the counter RAM), and compares rea
 on every cycle after the first read. It runs in the simulator
 and in Verilator from the file list ``syn/tests/ram_macro.f``.
 
+XOR and XNOR cells
+------------------
+
+Synthesis leaves the XOR and XNOR cells out of the netlist. The PDK's fast-corner
+Liberty describes them with an unconditional arc group beside the conditional ones
+(``when B``, ``when !B``), and the slow-corner Liberty has the conditional ones alone.
+Layout timing reads both corners against one cell and drops the unmatched group at
+BC with a warning. The conditional arcs still time these cells at BC (a loop of one
+register through ``XOR2xp5`` gave 9.6 ps of cell delay there), but without the cells
+every hold path runs through cells whose arcs agree at both corners.
+
+We synthesized 13 units (all but the host port, forwarding, queue, duplicate table
+and buffer) with and without the cells. The 3,821 XOR and XNOR cells of those units
+became other gates, and the units grew from 186,476 to 191,134 cells and from
+26,316 to 26,346 um\ :sup:`2` (+0.11 %). The worst path of the layout estimate moved
+by -90 ps to +74 ps per unit with no common sign, since synthesis trades spare time
+for area. The step converter went from +25 ps to +1 ps and the MAC, whose worst path
+is its reset port into a synchronizer, from -56 ps to -62 ps. In layout every unit
+met setup without these cells (Layout, Results).
+
 Constraints
 -----------
 
@@ -111,7 +131,11 @@ Constraints
 The GMII byte buses are packed ``[port][bit]`` in the RTL and become one vector per
 signal in the netlist (``gmii_rxd[47:0]``), so the constraints name their bits by flat
 index (port times 8 plus bit). A pattern such as ``gmii_rxd[1]*`` would match only one
-bit of the netlist. Every clock has 50 ps of uncertainty.
+bit of the netlist.
+
+Every clock has 50 ps of setup uncertainty and 20 ps of hold uncertainty. A hold
+check compares two edges of the same clock cycle, so period jitter does not enter
+it, and the 20 ps only cover the margin on clock-tree skew.
 
 The minimum output delay of the GMII transmit outputs asks for 500 ps of hold at the
 PHY, which is margin beyond the 0 ns hold of the GMII specification. These outputs
@@ -126,6 +150,37 @@ the input of a synchronizer settle within one period of the receiving clock. The
 same paths have no hold check, because the first synchronizer stage samples them
 at an arbitrary phase. These four commands per port clock are the only exceptions
 of the SDC.
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+Each unit is also synthesized and laid out as its own top, with the constraints of
+``syn/rsp_unit.sdc``. The SDC creates a clock for every clock port that the unit has
+(``clk`` at 2,500 ps, ``gmii_rx_clk`` and ``gmii_tx_clk`` at 8,000 ps), with the
+uncertainties and crossing limits of the top. Interface ports become one port per
+member (``in_i.valid``), so the SDC walks all ports instead of naming them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Maximum delay
+     - Minimum delay
+   * - GMII pins of the MAC
+     - ``gmii_rx_clk``, ``gmii_tx_clk``
+     - as in the top
+     - as in the top
+   * - every other input and output
+     - ``clk``
+     - 40 % of the period (1,000 ps)
+     - 4 % of the period (100 ps)
+
+A unit port faces a register of a neighbouring unit, which is given 40 % of the
+period for its own logic and wires, and at least 4 % of its own delay. A path that
+runs straight through a unit from an input to an output (the generator handshakes
+of the host port, the step converter's ``ready``) therefore has 20 % of the period
+inside the unit.
 
 Results
 -------
@@ -241,13 +296,17 @@ Fan-out nets are left to layout buffering. The heaviest are these.
 Layout
 ------
 
-We lay out synthesis's netlist of the whole ``rsp_top`` with the stock OpenROAD flow
-scripts on ASAP7. ``make pnr`` runs the flow with the settings of ``syn/layout.mk``
-and the constraints of ``syn/rsp_top.sdc``, then ``syn/check_layout.py``. The check
-reads the flow's reports and fails on negative setup or hold slack of any clock at
-either corner, on a clock period other than the specification's, on a router DRC
-violation or an unrouted net, and on a missing report or report section. The tools
-that run each step are listed in the tools folder.
+The top has about 445,000 cells, so we lay it out unit by unit. ``make pnr``
+synthesizes every unit module that ``rsp_top`` instantiates as its own top (the
+list and parameters are in ``syn/units.txt``, one layout per module type), runs the
+stock OpenROAD flow scripts on ASAP7 with the settings of ``syn/layout.mk`` and the
+constraints of ``syn/rsp_unit.sdc``, and then ``syn/check_layout.py``. ``UNITS``
+picks some of the units. ``make pnr-top`` lays out the whole top in the same way with
+``syn/rsp_top.sdc``. The check reads the flow's reports and fails on negative setup
+or hold slack of any clock at either corner, on a clock period other than the
+specification's, on a router DRC violation or an unrouted net, and on a missing
+report or report section. The tools that run each step are listed in the tools
+folder.
 
 .. list-table::
    :header-rows: 1
@@ -257,9 +316,13 @@ that run each step are listed in the tools folder.
    * - corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
    * - core
-     - 45 % utilization, square, 717 um on a side (513,642 um\ :sup:`2`)
+     - 45 % utilization, square, or larger where a unit needs the edge for its pins
    * - macros
-     - 151, placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
+     - placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
+   * - pins
+     - M4 and M6 on the left and right edges, M5 and M7 above and below, at every track
+   * - register file pin access
+     - via cuts blocked over the pin column of every ``fakeregfile_128x64`` (``syn/layout_pin_access.tcl``)
    * - placement density
      - 0.60
    * - hold repair margin
@@ -269,8 +332,11 @@ The RAM macros have one Liberty file each, which serves both corners, and an
 abstract without layout, so their cells stay empty in the GDS. Each macro has its
 signal pins on one vertical edge, on M4 at every third track, and the edges above
 and below carry none. The halo at the sides therefore sets the channel that the
-router has for the pins. The macro placer lets halos of neighbours overlap, so
-the channel is at least 6 um, and 12 um where two pin edges face each other.
+router has for the pins.
+
+The units have up to 8,179 port bits (the peer delay unit) on a core of 100 um or
+less, more than one layer at every other track can take. The pins are therefore
+placed on two layers each way at every track.
 
 The reset ports drive their registers without buffers until placement, so they
 are left untimed in the floorplan step alone and are timed again from placement
@@ -278,6 +344,57 @@ on. At the end of the flow ``syn/layout_signoff.tcl`` writes ``6_signoff.rpt``
 beside the flow's reports: the worst setup and hold slack of each clock at each
 corner, the cell and macro counts and areas, the utilization and the count of
 unrouted nets.
+
+Register file pin access
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The abstract of ``fakeregfile_128x64`` has its 211 signal pins as 24 nm squares on
+M4 at the macro edge, 144 nm apart. Its M4 power rails are 96 nm wide and run across
+the macro from 48 nm inside that edge, so they end 24 nm from the inner side of the
+pins, and a quarter of the pins lie in line with a rail. M4 wider than 25 nm asks for
+72 nm of spacing. The M4 pad of a via is 40 nm (``VIA34``) or 46 nm (``VIA45``) long,
+so a via centred on a pin always reaches too close to a rail. Only an M4 wire that
+enters the pin from outside the macro, with its via outside the pin, is clean. The
+router finds such ways only after many passes. The one-port macros have the same
+rails, but their pins lie twice as far apart and their M4 obstruction covers the
+whole macro, and they gave almost no faults.
+
+We reproduced the faults on the one-read one-write wrapper alone, mapped to four
+register files (``rsp_ram_1r1w`` with 256 words of 128 bits), with the same config
+and SDC. Then the queue, whose next-pointer RAM has 32 register files, gave the
+faults of the whole top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make pnr-top LAYOUT_TOP=rsp_ram_1r1w``, ``make pnr UNITS=rsp_queue``)
+     - Violations after the first pass
+     - End of detailed routing
+   * - wrapper, four register files, macro settings of the second whole-top run
+     - 884, all within 0.5 um of a pin edge, 351 of them spacing to the macro's rails on M4
+     - 0 after 23 passes, 90 s
+   * - wrapper, vias kept inside M4 pins, or wires allowed off the tracks (two runs on two cores)
+     - 884 and 869
+     - 0 after 23 passes each, 165 s
+   * - wrapper, macros moved so that the pins lie on the M4 and M5 track centres
+     - 1,284
+     - stopped
+   * - queue, macro settings of the second whole-top run
+     - 6,542, 2,095 of the 2,254 left after 13 passes on M4 between a register file pin and its rails
+     - stopped after 15 passes and 11 minutes at 2,257
+   * - wrapper, via cuts blocked over the pin column
+     - 47
+     - 0 after 4 passes, 5 s
+   * - queue, via cuts blocked over the pin column
+     - 2,301
+     - 0 after 6 passes, 74 s
+
+A hook before detailed routing therefore places a routing obstruction on V3 and V4
+over a 60 nm strip of every register file, from its pin edge inwards. No via can
+then land on a pin, and the router enters every pin on M4 from outside the macro.
+The obstruction lies inside the macro outline, where the abstract already blocks
+M1 to M4, so it takes no routing resource from the standard cells. The mapping of
+the wrappers is unchanged.
 
 Results
 ~~~~~~~
