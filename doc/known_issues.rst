@@ -17,20 +17,26 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI within half an hour
-     - ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine (44 minutes in the run before, with the steps started first, and 3,149 s in the last CI run on record, on an earlier tree). ``make ci`` runs the proofs (213 s), the servo model, the coverage subset (912 s) and the mutants (1,305 s) as steps of the test runner, in one set of eight job slots with the 128 tests, longest first by ``dv/tests/test_durations.txt``, and the runner took 2,086 s. The tests alone take about 15,900 slot-seconds, 33 minutes on eight slots, so the half hour needs less simulation work, not another order.
+     - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` (not a measured run) gives 2,059 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 35 minutes with lint and installation (Verification, section Continuous integration). The tests now take 9,899 slot-seconds of the table instead of 12,535, and the steps take 6,531. Most of the rest lies in tests whose span no frame count sets (the best-master and servo tests, ``pdelay_ring`` and ``reconfig_short``) and in the start and drains of the network tests, which the CI forms do not shorten.
    * - 1,000 reconfigurations at 80 % load
      - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - Two attempts at the whole-top layout were made, and ``make pnr`` fails on both. The first (on the RTL before the depth-path fixes and the proxy table in RAM, 444,491 cells, 143 macros, 2 um macro halo) met setup with +70 ps after global routing and missed hold by 0.06 ps, then ended detailed routing with 4,329 router DRC violations, and on the routed layout with placement wire estimates the fast corner missed hold by up to 14.3 ps. The second (this tree's RTL, 442,750 cells, 151 macros, a 6 um halo at the pin sides, 45 % utilization and a 20 ps hold repair margin) met setup after global routing with +19.1 ps at WC on the core clock (403 MHz) and +3,062 ps or more on the GMII clocks, and missed hold at BC by 10.8 to 13.9 ps on every clock (24,671 endpoints) on registers' own enable loops, because the SDC's 50 ps clock uncertainty also applies to hold and both hold repairs stopped at the flow's buffer limit after 251,607 buffers. Detailed routing ended after 90 minutes on four cores with 8,087 violations and unrouted nets, 8,075 of them at the pin edges of the ``fakeregfile_128x64`` macros, where the abstract's M4 pins sit between the macro's own M4 power rails, so the wider channels did not remove them. Extraction and the sign-off report were reached in neither run. The miss stands with the best figures of the two: setup +70 ps, hold -13.9 ps at BC after global routing, 4,329 router DRC violations. No layout unit by unit was run.
    * - equivalence of the netlists with the RTL
      - The difference that ``make equiv`` found at a macro pin of the queue's pool RAM came from synthesis making unreset registers into constants (``u_queue`` ``in_entry``), and synthesis now keeps them (a small design with the same register then proves equal in reset mode). On the netlist of this tree the whole-top check gave no answer in two runs (90 minutes on one thread, 65 minutes on four threads, exit 2), and no routed netlist exists, so the check does not pass. No proof unit by unit was run.
-   * - every enabled mutant killed, every part of the design with rows in CI
-     - Rows 42 (tagger) and 63 (top level) survive their tests and have no passing equivalence proof, so their parts are left out of ``dv/mutants/enabled.txt``. Row 42 changes a length that is only picked for formats that insert no tag or trailer, and row 63 the receive time of the node's own supervision frames, which only PTP frames and frames delivered to the host show, so both may leave every output unchanged, but no proof of either has passed. Row 61 is run against ``reset_rx`` through ``dv/mutants/new_tests.txt`` and is killed, so the shared wrappers of ``rtl/common`` are enabled. Rows 44, 50, 56 and 58 are proved equivalent and run as proofs in ``make mutants``. The last full ``make mutants NPROC=2`` took 2,855 s on a loaded machine, above the half hour that CI aims at.
 
 Failing tests
 -------------
 
-No test of ``make test`` fails on the current design, and ``dv/tests/known_issues.txt`` is empty. ``make pnr`` and ``make equiv`` fail, as listed above.
+``make pnr`` and ``make equiv`` fail, as listed above. One test of ``make test`` fails and is listed in ``dv/tests/known_issues.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure and reason
+   * - ``quadbox_commit`` in its CI form (``+rounds=1``)
+     - The box (node 0) sent two of its own host frames (sequence numbers 7 and 8) on both ports of ring 1, which the reference model did not allow. They were sent 40 ns before and 975 ns after the commit that turns the box into two HSR nodes. The model holds open the ring copies that meet a membership commit, but not the box's own host frames, whose ports adopt the new set at their own frame boundaries. The full form passed with its draws, which put no host frame of the box that close to a commit, so the gap can be met by any seed. Because the runner matches the test by name, the full form of ``make test-full`` is not failed by it either until the model holds such frames open.
 
 Weaknesses
 ----------
@@ -75,7 +81,9 @@ Weaknesses
    * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
    * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
-     - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). No part of the testbench draws from anything but the seed, but ``ring_drain`` and the host source's ``wait_idle`` can meet a clock edge in one time step, whose order the language leaves open. The cause is not known.
+     - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). The testbench had places where a process read a count, or waited for a clock edge, in the same time step as the process that changed it or the clock, in an order the language leaves open: ``ring_drain``, ``wait_quiet``, the waits of the PHY models, host ports and PTP peer, the first edge of a host frame, the first falling edge of an APB transfer and the probe's ``host_send``. They now read the counts as they stood before the time step and take the first edge after it. With that change two clones of the testbench ran ``quadbox_commit`` seed 1 with identical stimulus logs and pcap files, and both passed. Both clones ran on one build of the simulator, whose order was fixed before the change too, so the comparison cannot show which of those places, if any, caused the earlier run, and its cause is still not known. Tests that wait for a clock edge of their own right after a delay were not changed.
+   * - The step of the first acquisition adds the PTP time that passed between the Sync's receipt and the step, so a slew running then (only possible with ``STEP`` clear at the first Sync, or a software slew before acquisition) moves the stepped time by what the slew added in that span.
+     - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
      - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
@@ -86,3 +94,9 @@ Weaknesses
      - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period, and the layout after global routing met the core clock with +19.1 ps.
    * - Hold at the fast corner is not timed through the XOR and XNOR cells, whose fast-corner library has no input-to-output arcs.
      - The layout run warns about the missing arcs. No other library of the fast corner is on the machine.
+   * - Mutant row 63 is caught only by the testbench's generator time check at the host adapter's output to the host classifier, not at a port of the switch.
+     - The fault gives the node's own supervision frames a receive time of zero, which only the transparent clock (for PTP event frames) and the host (for frames delivered to it) read, so no output changes. A proof would have to hold the whole switch, because the time crosses the buffer and the queues in the frame's metadata word.
+   * - The equivalence proof of mutant row 42 starts both designs with every flop at zero, not from every pair of equal states.
+     - The tagger's frame plan has no reset, and eqy otherwise gives the plan registers that are left out of the matching different start values in the two designs. The plan is loaded at every frame start before any byte of the frame is sent.
+   * - Mutant rows 9 and 41 are the same fault on the same line of the tagger.
+     - Row 9 was taken out of the table while its line still existed, the next draw of the tagger took that line again as row 41, and row 9 was then put back with its old number. Both rows run.

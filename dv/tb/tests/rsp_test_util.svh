@@ -197,12 +197,13 @@ task automatic wait_quiet(int node, realtime quiet = 4000, realtime max_ns = 400
   realtime still_since = $realtime;
   int      last_total = -1;
   while ($realtime < limit) begin
-    int total = rsp_tb_env::host_rx(node).packets.size() + rsp_tb_env::host_tx(node).queued;
+    int total = rsp_tb_env::host_rx(node).settled_packets() +
+        rsp_tb_env::host_tx(node).settled_queued();
     rsp_axis_source source = rsp_tb_env::host_tx(node);
     bit busy = source.vif.tvalid === 1'b1;
     for (int p = 0; p < NUM_GMII; p++) begin
       rsp_gmii_phy phy = rsp_tb_env::phy(node, p);
-      total += phy.received.size() + phy.delivered.size() + phy.queued;
+      total += phy.settled_received() + phy.settled_delivered() + phy.settled_queued();
       busy |= phy.vif.tx_en === 1'b1 || phy.vif.line_dv === 1'b1;
     end
     if (total != last_total || busy) begin
@@ -225,3 +226,15 @@ task automatic check_pcaps();
   status = $system({"python3 dv/tests/check_pcap.py ", rsp_tb_env::run_dir});
   rsp_tb_env::check(status == 0, $sformatf("pcap check failed (exit %0d)", status));
 endtask
+
+// CI FORMS
+// A long test takes its frame, round or trial count from a plusarg in its CI row, and uses the
+// full count without one.
+function automatic int test_count(string name, int full);
+  int value;
+  if (!$value$plusargs({name, "=%d"}, value)) return full;
+  rsp_tb_env::note($sformatf("+%s=%0d, %0d in the full form", name, value, full));
+  if (value >= 1) return value;
+  rsp_tb_log::error($sformatf("+%s=%0d leaves nothing to check", name, value));
+  return 1;
+endfunction
