@@ -50,12 +50,6 @@ export PRE_DETAIL_ROUTE_TCL = $(syn_dir)layout_pin_access.tcl
 # routing and the final timing uses extracted ones.
 export HOLD_SLACK_MARGIN = 20
 
-# The buffer's clock tree spans 530 um and 65 macros with about 330 ps of skew, and
-# its worst hold slack fell by 34 ps from global to detailed routing.
-ifeq ($(DESIGN_NAME),rsp_bufmgr)
-export HOLD_SLACK_MARGIN = 60
-endif
-
 # The reset ports drive their registers without buffers until placement.
 export PRE_FLOORPLAN_TCL = $(syn_dir)layout_reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(syn_dir)layout_reset_timed.tcl
