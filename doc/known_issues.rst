@@ -21,14 +21,14 @@ Missed targets
    * - 1,000 reconfigurations at 80 % load
      - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
    * - 400 MHz core clock at the slow corner, layout sign-off
-     - Two attempts at the whole-top layout were made, and ``make pnr`` fails on both. The first (on the RTL before the depth-path fixes and the proxy table in RAM, 444,491 cells, 143 macros, 2 um macro halo) met setup with +70 ps after global routing and missed hold by 0.06 ps, then ended detailed routing with 4,329 router DRC violations, and on the routed layout with placement wire estimates the fast corner missed hold by up to 14.3 ps. The second (this tree's RTL, 442,750 cells, 151 macros, a 6 um halo at the pin sides, 45 % utilization and a 20 ps hold repair margin) met setup after global routing with +19.1 ps at WC on the core clock (403 MHz) and +3,062 ps or more on the GMII clocks, and missed hold at BC by 10.8 to 13.9 ps on every clock (24,671 endpoints) on registers' own enable loops, because the SDC's 50 ps clock uncertainty also applies to hold and both hold repairs stopped at the flow's buffer limit after 251,607 buffers. Detailed routing ended after 90 minutes on four cores with 8,087 violations and unrouted nets, 8,075 of them at the pin edges of the ``fakeregfile_128x64`` macros, where the abstract's M4 pins sit between the macro's own M4 power rails, so the wider channels did not remove them. Extraction and the sign-off report were reached in neither run. The miss stands with the best figures of the two: setup +70 ps, hold -13.9 ps at BC after global routing, 4,329 router DRC violations. No layout unit by unit was run.
+     - Layout is signed off unit by unit. 17 of the 18 unit module types of ``rsp_top`` pass ``make pnr`` (every net routed, no router violation, no negative setup or hold slack at WC and BC). The buffer unit (``rsp_bufmgr``) fails in both of its attempts on hold at BC, on the paths from its bank address registers into the address pins of its ``fakeram7_2048x39`` macros, whose Liberty asks for 50 ps of hold, under a core clock tree of 327 ps skew across 65 macros. Its best figures are those of the first attempt: hold -14.1 ps at BC, setup +7.6 ps at WC, no router violation and no unrouted net. Hold repair had met the 20 ps margin on estimated wires, and the slack fell by 34 ps after detailed routing. The second attempt, with a hold repair margin of 60 ps, ended at -21.7 ps, and the margin was taken out again. The third whole-top attempt (``make pnr-top``, 445,767 cells, 151 macros) routed with no violation and no unrouted net and met setup on every clock (+299.2 ps on the core clock at WC), and missed hold at BC by 0.9 ps on one path of the same kind in the buffer unit, so it fails too. The two earlier whole-top attempts ended detailed routing with 4,329 and 8,087 violations at the register file pins and missed hold at BC by up to 13.9 ps.
    * - equivalence of the netlists with the RTL
-     - The difference that ``make equiv`` found at a macro pin of the queue's pool RAM came from synthesis making unreset registers into constants (``u_queue`` ``in_entry``), and synthesis now keeps them (a small design with the same register then proves equal in reset mode). On the netlist of this tree the whole-top check gave no answer in two runs (90 minutes on one thread, 65 minutes on four threads, exit 2), and no routed netlist exists, so the check does not pass. No proof unit by unit was run.
+     - ``make equiv`` proves all 18 routed unit netlists equal to their RTL (exit 0), the buffer unit's from its failing first layout. The MAC is proved in replace mode, since the checker counts reset cycles on one clock only and the MAC has three: after four rounds of all clocks every power-up state of the netlist acts as one of the RTL, and nothing is compared during those rounds. The whole-top check of synthesis's netlist gave no answer in two earlier runs (90 minutes on one thread and 65 minutes on four, exit 2), and the routed whole top, whose RTL precedes the clock identity change, was not checked.
 
 Failing tests
 -------------
 
-``make pnr`` and ``make equiv`` fail, as listed above. One test of ``make test`` fails and is listed in ``dv/tests/known_issues.txt``:
+``make pnr`` fails on the buffer unit and ``make pnr-top`` on the whole top, as listed above. One test of ``make test`` fails and is listed in ``dv/tests/known_issues.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -90,10 +90,14 @@ Weaknesses
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, and CI is already past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.
-   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -69 ps on them (``gmii_rx_rst_n[3]`` in ``make synth`` of this tree). Its worst core register-to-register path is -2.4 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
-     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period, and the layout after global routing met the core clock with +19.1 ps.
-   * - Hold at the fast corner is not timed through the XOR and XNOR cells, whose fast-corner library has no input-to-output arcs.
-     - The layout run warns about the missing arcs. No other library of the fast corner is on the machine.
+   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -122 ps on them (``gmii_tx_rst_n[3]`` in ``make synth`` of this tree). Its worst core path is -32.8 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
+     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, with +299.2 ps on the core clock at WC, and the peer delay unit alone met it with +342.4 ps.
+   * - The fast-corner Liberty of the XOR and XNOR cells has an unconditional arc group that the slow-corner Liberty lacks, and layout timing drops it at BC.
+     - Synthesis leaves these cells out, so no netlist of the flow holds them. The conditional arcs of both corners time them at BC. On 13 units leaving them out cost 0.11 % of area (Synthesis, section XOR and XNOR cells).
+   * - A unit laid out alone sees its neighbours only through the port delays of the unit SDC (40 % of the period at most, 4 % at least), so paths between units are timed in the whole-top layout alone.
+     - The share is a budget, not a measurement. The whole-top layout met setup on all paths, the paths between units included.
+   * - One layout is made per unit module type, with the parameters of ``syn/units.txt``. The classifier of the host port (``PORT`` 6) sets a few metadata bits from its host inputs where the others tie them to zero, and was not laid out alone.
+     - The logic of the other instances differs only in constants. The whole-top layout holds every instance.
    * - Mutant row 63 is caught only by the testbench's generator time check at the host adapter's output to the host classifier, not at a port of the switch.
      - The fault gives the node's own supervision frames a receive time of zero, which only the transparent clock (for PTP event frames) and the host (for frames delivered to it) read, so no output changes. A proof would have to hold the whole switch, because the time crosses the buffer and the queues in the frame's metadata word.
    * - The equivalence proof of mutant row 42 starts both designs with every flop at zero, not from every pair of equal states.

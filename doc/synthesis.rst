@@ -185,7 +185,7 @@ inside the unit.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+``make synth`` of this tree, after the clock identity change and without XOR and XNOR cells, gave 442,396 cells (131,707 registers) and 232,771 um\ :sup:`2` with 151 macros. Its layout estimate misses the core clock by 122 ps on the reset port ``gmii_tx_rst_n[3]`` into its synchronizers (see below) and by 32.8 ps on the worst core path, in the peer delay calculation. The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -399,95 +399,321 @@ the wrappers is unchanged.
 Results
 ~~~~~~~
 
-The figures below come from the second run of ``make pnr`` on the whole top, made
-on commit 5dfb8d2 (the RTL of b1aa411, with the proxy node table in RAM and the
-depth-path fixes) with the netlist of ``make synth`` of the same tree. Synthesis
-took 6 minutes and gave 442,750 cells (132,859 registers) and 151 macros. Its
-layout estimate missed the core clock by 69 ps on the reset port
-``gmii_rx_rst_n[3]`` into its receive FIFO synchronizers, which the estimate binds
-by the 2,000 ps crossing limit, and by 2 ps on the worst core path (the peer delay
-unit's correction register).
-
-The layout ran for 90 minutes on four cores of a shared machine and stopped in
-detailed routing. The router left 8,087 DRC violations after four rounds and some
-nets unrouted, so the flow ended before extraction, and neither the timing on
-routed wires nor the sign-off report exists. ``make pnr`` fails, and its check
-reports the missing ``6_signoff.rpt``. The timing figures are those of the flow's
-reports after global routing and repair, on wires estimated from global routes.
-The flow reports setup at WC and hold at BC, where each is worst.
+Every figure of the table below comes from ``make pnr``, and the last column from
+``make equiv``. Setup and hold slack are the worst of each clock at WC and at BC on
+extracted wires after detailed routing, with the uncertainties of the SDC. The area
+is that of the standard cells, with the clock tree and repair buffers and without
+fill and taps, plus that of the macros. The peer delay, PTP generator, register,
+transparent clock, forwarding and servo units were laid out on the RTL after the
+clock identity change (that of commit 5cecbc2). The others were laid out on
+the RTL before it (commit 05d5bb9), and synthesis gives them the same netlist on
+both, byte for byte.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item (``make pnr``)
+   * - Unit (``make pnr``)
+     - Clock
+     - Cells
+     - Macros
+     - Area, cells + macros (um\ :sup:`2`)
+     - Utilization (%)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router violations
+     - Unrouted nets
+     - Equivalence (``make equiv``)
+   * - ``rsp_ptp_fork`` (PTP record fork)
+     - ``clk``
+     - 21
+     - 0
+     - 2 + 0
+     - 1.1
+     - +330.8 / +395.3
+     - +109.7 / +40.2
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_stepconv`` (step converter)
+     - ``clk``
+     - 46,584
+     - 0
+     - 5,691 + 0
+     - 56.9
+     - +272.7 / +363.3
+     - +63.3 / +18.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_timebase`` (time base)
+     - ``clk``
+     - 3,873
+     - 0
+     - 482 + 0
+     - 53.2
+     - +224.3 / +854.4
+     - +34.1 / +19.2
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_tagger`` (tagger)
+     - ``clk``
+     - 3,817
+     - 0
+     - 453 + 0
+     - 54.7
+     - +263.3 / +357.9
+     - +45.7 / +19.9
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_tc`` (transparent clock)
+     - ``clk``
+     - 5,466
+     - 0
+     - 687 + 0
+     - 52.9
+     - +239.1 / +346.0
+     - +31.3 / +19.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_classifier`` (classifier)
+     - ``clk``
+     - 12,365
+     - 0
+     - 1,513 + 0
+     - 56.7
+     - +347.7 / +402.0
+     - +31.6 / +19.2
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_bmc`` (best master)
+     - ``clk``
+     - 29,159
+     - 0
+     - 3,126 + 0
+     - 55.7
+     - +272.6 / +363.1
+     - +35.3 / +19.0
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_ptpgen`` (PTP generator)
+     - ``clk``
+     - 4,543
+     - 0
+     - 552 + 0
+     - 57.7
+     - +746.7 / +1121.1
+     - +37.4 / +18.7
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_supgen`` (supervision generator)
+     - ``clk``
+     - 3,099
+     - 0
+     - 385 + 0
+     - 56.7
+     - +764.2 / +1120.6
+     - +24.3 / +19.5
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_pdelay`` (peer delay)
+     - ``clk``
+     - 51,155
+     - 0
+     - 5,901 + 0
+     - 64.8
+     - +342.4 / +926.8
+     - +34.9 / +15.0
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_servo`` (servo)
+     - ``clk``
+     - 45,940
+     - 0
+     - 5,531 + 0
+     - 62.2
+     - +137.5 / +313.1
+     - +41.5 / +15.1
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_mac`` (MAC)
+     - ``clk``
+     - 23,630
+     - 0
+     - 3,193 + 0
+     - 55.7
+     - +561.8 / +1311.5
+     - +23.0 / +18.7
+     - 0
+     - 0
+     - proved, exit 0
+   * -
+     - ``gmii_rx_clk``
+     -
+     -
+     -
+     -
+     - +972.7 / +986.6
+     - +65.5 / +19.4
+     -
+     -
+     -
+   * -
+     - ``gmii_tx_clk``
+     -
+     -
+     -
+     -
+     - +1699.9 / +1862.1
+     - +66.1 / +19.5
+     -
+     -
+     -
+   * - ``rsp_csr`` (registers)
+     - ``clk``
+     - 48,771
+     - 2
+     - 5,248 + 562
+     - 59.1
+     - +436.8 / +987.7
+     - +35.4 / +18.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_host`` (host port)
+     - ``clk``
+     - 15,860
+     - 8
+     - 1,897 + 2,247
+     - 52.1
+     - +153.2 / +306.0
+     - +40.0 / +13.0
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_fwd`` (forwarding)
+     - ``clk``
+     - 52,320
+     - 8
+     - 5,929 + 2,247
+     - 58.6
+     - +154.5 / +308.3
+     - +52.6 / +14.9
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_queue`` (queues)
+     - ``clk``
+     - 41,619
+     - 36
+     - 4,777 + 22,537
+     - 46.8
+     - +201.9 / +365.5
+     - +65.4 / +10.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_dupdisc`` (duplicate table)
+     - ``clk``
+     - 11,830
+     - 32
+     - 1,330 + 22,472
+     - 45.7
+     - +214.7 / +340.6
+     - +54.5 / +19.4
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_bufmgr`` (buffer)
+     - ``clk``
+     - 63,855
+     - 65
+     - 7,015 + 120,759
+     - 46.1
+     - +7.6 / +235.1
+     - +24.9 / -14.1
+     - 0
+     - 0
+     - proved, exit 0
+
+17 of the 18 unit module types pass. One of each type holds 463,907 standard cells
+of 53,710 um\ :sup:`2` and 151 macros of 170,823 um\ :sup:`2`. Every unit routes with
+no violation and no unrouted net, every routed netlist is proved equal to its RTL,
+and setup is met everywhere. The worst setup slack at WC is that of the buffer unit
+(+7.6 ps), followed by the servo (+137.5 ps), the host port (+153.2 ps) and
+forwarding (+154.5 ps).
+
+The buffer unit fails on hold at BC in both of its attempts. Its failing paths run
+from the bank address registers (``u_ram.g_bank[n].bank_addr``) into the address
+pins of the ``fakeram7_2048x39`` macros of the banks, whose Liberty asks for 50 ps of
+hold. Its clock tree spans 65 macros across a core of 526 um with a skew of 327 ps.
+The first attempt repaired hold to the 20 ps margin on estimated wires after global
+routing, and the slack on extracted wires ended at -14.1 ps. The second attempt,
+with a hold repair margin of 60 ps for this unit alone, ended at -21.7 ps (+14.3 ps
+setup at WC), because the repair then traded hold against setup and stopped at
++2.5 ps on estimated wires. The margin was taken out of the config again, and the
+table gives the first attempt.
+
+Hold slack at BC ends between +10.8 ps and +20 ps on every other unit (+40.2 ps on
+the PTP record fork), because the repair pads the ends to its 20 ps margin on
+estimated wires, and extraction takes up to 9 ps of that back.
+
+Whole top
+~~~~~~~~~
+
+The third attempt (``make pnr-top NUM_CORES=2``) laid out synthesis's netlist of the
+whole top on the RTL of commit 05d5bb9, with the hold uncertainty, the pin layers and
+the pin access hook above, in 74 minutes of flow steps on two cores. Synthesis gave
+445,767 cells (132,859 registers) and 151 macros. Detailed routing ended with no
+violation after 9 passes in 8 minutes, and every net is routed. Setup is met on
+every clock at both corners, and hold on every clock but one. The core clock misses
+hold at BC by 0.9 ps, so ``make pnr-top`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item (``make pnr-top``)
      - Result
    * - core clock tree
-     - 111,508 sinks, latency 402 ps to 666 ps, skew 265 ps
-   * - hold after the clock tree, before repair
-     - -600 ps worst, 117,874 endpoints failing
-   * - hold repair after the clock tree
-     - 114,358 hold buffers, stopped at the repair's limit of buffers, -16.0 ps worst
-   * - hold repair after global routing
-     - 137,249 more hold buffers, stopped at the limit again
-   * - cells after global routing
-     - 823,320 standard cells with taps and both repairs' 251,607 hold buffers, 151 macros
-   * - area after global routing
-     - 89,834 um\ :sup:`2` of standard cells and 170,823 um\ :sup:`2` of macros, 50.7 % of the core
+     - latency 440 ps to 728 ps, skew 288 ps
+   * - hold buffers
+     - 112,580 after the clock tree (stopped at the repair's limit), 61,386 after global routing, which met hold with the 20 ps margin on estimated wires
+   * - cells and area
+     - 647,407 standard cells, 80,484 um\ :sup:`2`, and 151 macros, 170,823 um\ :sup:`2`, 49.0 % of a core of 513,293 um\ :sup:`2`
    * - detailed routing
-     - 4.41 m of wire, 5.57 million vias, 28 minutes
-   * - router DRC violations after four rounds
-     - 8,087, of them 7,586 on M4, 342 on M5 and 140 on vias
-   * - extraction, timing on routed wires, unrouted net count, sign-off report
-     - not reached
+     - 34,775 violations after the first pass, 0 after the seventh, 4.05 m of wire
+   * - core clock (2,500 ps), setup WC / BC
+     - +299.2 / +1,194.1 ps
+   * - core clock, hold WC / BC
+     - +19.6 / -0.9 ps
+   * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
+     - +1,228.1 ps (port 5), +14.4 ps (port 4)
+   * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
+     - +1,591.2 ps (port 2), +19.4 ps (port 4)
 
-.. list-table::
-   :header-rows: 1
+The one failing hold path runs from a bank address register of the buffer unit
+(``u_bufmgr.u_ram.g_bank[6].bank_addr[8]``) into the address pin of a
+``fakeram7_2048x39`` macro, whose Liberty asks for 50 ps of hold. It is the same
+kind of path that fails in the buffer unit's own layout (Results above). No fourth
+attempt was run.
 
-   * - Clock (after global routing)
-     - Setup slack at WC (ps)
-     - Hold slack at BC (ps)
-   * - ``clk`` (2,500 ps)
-     - +19.1 (shortest period 2,481 ps, 403 MHz)
-     - -13.9
-   * - GMII receive (8,000 ps), worst port
-     - +4,049 (port 0)
-     - -11.1 (port 0)
-   * - GMII transmit (8,000 ps), worst port
-     - +3,062 (port 3)
-     - -11.1 (port 3)
-   * - crossings, against the 2,000 ps limit
-     - +360
-     - not checked (false path)
-
-Every one of the thirteen clocks misses hold at BC by 10.8 ps to 13.9 ps after
-repair, 24,671 endpoints in all. The worst paths are a register's own hold loop,
-from its output through one AOI or OAI gate back to its input, which has about
-49 ps of delay at BC. The SDC's 50 ps of clock uncertainty also applies to hold
-checks, and with the flop's 13 ps hold time that asks for about 63 ps. So nearly
-every register with an enable or a short input path needs hold buffers. The GMII
-domains, whose trees have about 5 ps of skew or less, miss by the same amount, so the
-skew of the core tree is not the cause. Both repairs stopped at their limit of
-buffers (a fifth of the cells) before these ends were padded. We timed the database
-after global routing again, with wires estimated from placement: with the SDC as
-written 25,314 endpoints fail hold at BC, and with a hold uncertainty of 30 ps,
-20 ps or 10 ps none does. The SDC was not changed.
-
-The router faults are not in the channels. 8,075 of them lie within 3 um of the
-pin edge of a ``fakeregfile_128x64`` macro, most at the edge itself. The abstract
-of that macro has its 211 signal pins as 24 nm squares on M4, placed between M4
-power rails that run across the macro from 48 nm inside its edge at a pitch of
-384 nm. Of the violations, 5,211 are spacing faults or shorts between a wire at a
-pin and such a rail, 2,253 are against the macro's obstruction and 622 are between
-signals. The register files of the queue's next-pointer RAM (691), of the counter
-RAMs of the shared buffer (625), the host's store (272), the proxy tables (493)
-and the register block's counters (172) carry most of them. The first run had the
-same kind of faults with 2 um channels (4,329, of them 3,930 on M4), so widening
-the channels did not remove them.
-
-The first run of ``make pnr``, on the RTL before the depth-path fixes and with a
-2 um halo at 50 % utilization, reached detailed routing in 87 minutes. After
-global routing it met setup with +70 ps and missed hold by 0.06 ps, and on the
-routed database with placement wire estimates BC hold missed by 14.3 ps.
+Two earlier attempts on the whole top, with the SDC's 50 ps uncertainty on hold as
+well as setup and without the pin access hook, failed ``make pnr``. The first (2 um
+halo, 50 % utilization) ended detailed routing with 4,329 router violations, and
+the second (6 um halo at the pin sides, 45 % utilization) with 8,087, of them 8,075
+within 3 um of a register file pin edge. In the second, the hold repairs stopped at
+their buffer limit after 251,607 buffers, and every clock missed hold at BC by
+10.8 ps to 13.9 ps after global routing, on registers' own enable loops of about
+49 ps at BC against the 63 ps that 50 ps of uncertainty and the flop's hold time
+ask for. Setup was met with +19.1 ps at WC (+70 ps in the first run).
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -511,38 +737,36 @@ netlist of ``make synth`` of commit 5dfb8d2.
      - ``make netlist-reset``
      - passed, 70,500 checks, every control output known after reset
    * - synthesis's netlist against the RTL, after the resets
-     - ``make equiv EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
+     - ``make equiv-top EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
      - no answer in two runs (exit 2), a fail
 
 Equivalence
 ~~~~~~~~~~~
 
-The equivalence check compares the netlist with a reference written from the RTL,
-with the macros compared at their pins. Both designs start from any state, all
-resets are held for four cycles, and from then on every output and macro pin must
-agree. Registers that no reset sets power up free in both.
+The equivalence check compares a routed netlist with a reference written from the
+RTL, with the macros compared at their pins. ``make equiv`` checks every routed unit
+against the RTL of that unit with the same parameters, guided by the stages of the
+unit's synthesis. Only a proof passes.
 
-The first runs found the netlists different from the RTL at ``wd_in[0]`` of a
-macro of the queue's pool RAM, in the first cycle after the resets. The pin is
-driven by ``in_entry``, a data register without a reset. Synthesis had made 2,103
-unreset register bits into constants, taking each to power up with the one value
-it loads. The RTL register holds an unknown power-up value until its first load,
-so the check sees a difference at a macro pin that the register drives, before
-any write. A small design with an unreset register that loads one constant into a
-macro pin gives the same difference (the checker names the register as one
-without partner) and passes once synthesis keeps unreset registers. Synthesis now
-keeps every register whose power-up value can outlast the four reset cycles of
-the check. That leaves 50 bits made constant, and ``in_entry`` stays as 60
-registers. The check itself is not relaxed.
+A unit of one clock is checked in reset mode. Both designs start from any state,
+``rst_n`` is held for four cycles, and from then on every output and macro pin must
+agree. Registers that no reset sets power up free in both. The MAC has three clocks,
+and the checker counts reset cycles on one clock only, so reset mode ends there
+without an answer. The MAC is therefore checked in replace mode: after four rounds
+of all three clocks, every power-up state of the netlist must act as some power-up
+state of the RTL. Nothing is compared during the four rounds, and the checker does
+not judge glitches or crossings between the clocks in this mode. The whole top has
+thirteen clocks and gets the same mode.
 
-The check has not given an answer on the netlist of this tree, so it fails. A run
-on one thread of the shared machine ended at its budget of 90 minutes while it was
-still reading the designs and the stages of synthesis. A second run on four
-threads (6,649 s of processor time, 6.1 GB) ended after 65 minutes, when the
-search for a relation between the registers of the two designs had used up its
-share of the budget without finding one. Neither run compared a point. The
-checker reports that time or memory ran short while it read the stages of
-synthesis, so these hints did not guide either run.
+The first runs on the whole top found the netlists different from the RTL at
+``wd_in[0]`` of a macro of the queue's pool RAM, in the first cycle after the resets.
+The pin is driven by ``in_entry``, a data register without a reset, which synthesis
+had made a constant because it only ever loads one value. The RTL register holds an
+unknown power-up value until its first load, so the check saw a difference at the
+macro pin before any write. Synthesis now keeps every register whose power-up value
+can outlast the four reset cycles of the check. The check itself is not relaxed.
 
-Not run: the sign-off report, timing on extracted wires, the equivalence check of
-a routed netlist (no layout routed), and a layout unit by unit.
+The whole-top check of synthesis's netlist has given no answer in two runs (90
+minutes on one thread, and 65 minutes on four threads, 6.1 GB, when the search for
+a relation between the registers of the two designs used up its share of the
+budget). Neither run compared a point, and both were made in reset mode.
