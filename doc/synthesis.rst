@@ -721,8 +721,9 @@ Netlist checks
 The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
-that the flat netlist does not have. All three checks below were run on the
-netlist of ``make synth`` of commit 5dfb8d2.
+that the flat netlist does not have. The first two checks below were run on the
+netlist of ``make synth`` of this tree (the RTL of commit 5cecbc2, without XOR and
+XNOR cells), the third on that of commit 5dfb8d2.
 
 .. list-table::
    :header-rows: 1
@@ -732,7 +733,7 @@ netlist of ``make synth`` of commit 5dfb8d2.
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed in 32 min, 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
+     - passed in 10 min, 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
    * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
      - passed, 70,500 checks, every control output known after reset
