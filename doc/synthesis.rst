@@ -654,8 +654,9 @@ forwarding (+154.5 ps).
 The buffer unit fails on hold at BC in both of its attempts. Its failing paths run
 from the bank address registers (``u_ram.g_bank[n].bank_addr``) into the address
 pins of the ``fakeram7_2048x39`` macros of the banks, whose Liberty asks for 50 ps of
-hold. Its clock tree spans 65 macros across a core of 526 um with a skew of 327 ps.
-The first attempt repaired hold to the 20 ps margin on estimated wires after global
+hold. Its clock tree spans 65 macros across a core of 526 um with a skew of 327 ps, and
+the repair reports that the rows are packed where 848 of its hold fixes want their
+cells. The first attempt repaired hold to the 20 ps margin on estimated wires after global
 routing, and the slack on extracted wires ended at -14.1 ps. The second attempt,
 with a hold repair margin of 60 ps for this unit alone, ended at -21.7 ps (+14.3 ps
 setup at WC), because the repair then traded hold against setup and stopped at
@@ -706,7 +707,7 @@ kind of path that fails in the buffer unit's own layout (Results above). No four
 attempt was run.
 
 Two earlier attempts on the whole top, with the SDC's 50 ps uncertainty on hold as
-well as setup and without the pin access hook, failed ``make pnr``. The first (2 um
+well as setup and without the pin access hook, failed the layout check. The first (2 um
 halo, 50 % utilization) ended detailed routing with 4,329 router violations, and
 the second (6 um halo at the pin sides, 45 % utilization) with 8,087, of them 8,075
 within 3 um of a register file pin edge. In the second, the hold repairs stopped at
