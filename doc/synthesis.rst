@@ -316,7 +316,7 @@ folder.
    * - corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
    * - core
-     - 45 % utilization, square, or larger where a unit needs the edge for its pins
+     - 45 % utilization of the synthesized cell and macro area, square
    * - macros
      - placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
    * - pins
@@ -334,8 +334,8 @@ signal pins on one vertical edge, on M4 at every third track, and the edges abov
 and below carry none. The halo at the sides therefore sets the channel that the
 router has for the pins.
 
-The units have up to 8,179 port bits (the peer delay unit) on a core of 100 um or
-less, more than one layer at every other track can take. The pins are therefore
+The units have up to 7,859 port bits (the peer delay unit, on a core of 95 um by
+95 um), more than one layer at every other track can take. The pins are therefore
 placed on two layers each way at every track.
 
 The reset ports drive their registers without buffers until placement, so they
