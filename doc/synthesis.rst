@@ -75,6 +75,26 @@ a depth that is not a power of two (224 x 32, the counter RAM), and compares rea
 on every cycle after the first read. It runs in the simulator
 and in Verilator from the file list ``syn/tests/ram_macro.f``.
 
+XOR and XNOR cells
+------------------
+
+Synthesis leaves the XOR and XNOR cells out of the netlist. The PDK's fast-corner
+Liberty describes them with an unconditional arc group beside the conditional ones
+(``when B``, ``when !B``), and the slow-corner Liberty has the conditional ones alone.
+Layout timing reads both corners against one cell and drops the unmatched group at
+BC with a warning. The conditional arcs still time these cells at BC (a loop of one
+register through ``XOR2xp5`` gave 9.6 ps of cell delay there), but without the cells
+every hold path runs through cells whose arcs agree at both corners.
+
+We synthesized 13 units (all but the host port, forwarding, queue, duplicate table
+and buffer) with and without the cells. The 3,821 XOR and XNOR cells of those units
+became other gates, and the units grew from 186,476 to 191,134 cells and from
+26,316 to 26,346 um\ :sup:`2` (+0.11 %). The worst path of the layout estimate moved
+by -90 ps to +74 ps per unit with no common sign, since synthesis trades spare time
+for area. The step converter went from +25 ps to +1 ps and the MAC, whose worst path
+is its reset port into a synchronizer, from -56 ps to -62 ps. In layout every unit
+met setup without these cells (Layout, Results).
+
 Constraints
 -----------
 
@@ -111,7 +131,11 @@ Constraints
 The GMII byte buses are packed ``[port][bit]`` in the RTL and become one vector per
 signal in the netlist (``gmii_rxd[47:0]``), so the constraints name their bits by flat
 index (port times 8 plus bit). A pattern such as ``gmii_rxd[1]*`` would match only one
-bit of the netlist. Every clock has 50 ps of uncertainty.
+bit of the netlist.
+
+Every clock has 50 ps of setup uncertainty and 20 ps of hold uncertainty. A hold
+check compares two edges of the same clock cycle, so period jitter does not enter
+it, and the 20 ps only cover the margin on clock-tree skew.
 
 The minimum output delay of the GMII transmit outputs asks for 500 ps of hold at the
 PHY, which is margin beyond the 0 ns hold of the GMII specification. These outputs
@@ -127,10 +151,41 @@ same paths have no hold check, because the first synchronizer stage samples them
 at an arbitrary phase. These four commands per port clock are the only exceptions
 of the SDC.
 
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+Each unit is also synthesized and laid out as its own top, with the constraints of
+``syn/rsp_unit.sdc``. The SDC creates a clock for every clock port that the unit has
+(``clk`` at 2,500 ps, ``gmii_rx_clk`` and ``gmii_tx_clk`` at 8,000 ps), with the
+uncertainties and crossing limits of the top. Interface ports become one port per
+member (``in_i.valid``), so the SDC walks all ports instead of naming them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Maximum delay
+     - Minimum delay
+   * - GMII pins of the MAC
+     - ``gmii_rx_clk``, ``gmii_tx_clk``
+     - as in the top
+     - as in the top
+   * - every other input and output
+     - ``clk``
+     - 40 % of the period (1,000 ps)
+     - 4 % of the period (100 ps)
+
+A unit port faces a register of a neighbouring unit, which is given 40 % of the
+period for its own logic and wires, and at least 4 % of its own delay. A path that
+runs straight through a unit from an input to an output (the generator handshakes
+of the host port, the step converter's ``ready``) therefore has 20 % of the period
+inside the unit.
+
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of the current tree, with every unit of this tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+``make synth`` of this tree, after the clock identity change and without XOR and XNOR cells, gave 442,396 cells (131,707 registers) and 232,771 um\ :sup:`2` with 151 macros. Its layout estimate misses the core clock by 122 ps on the reset port ``gmii_tx_rst_n[3]`` into its synchronizers (see below) and by 32.8 ps on the worst core path, in the peer delay calculation. The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -241,13 +296,17 @@ Fan-out nets are left to layout buffering. The heaviest are these.
 Layout
 ------
 
-We lay out synthesis's netlist of the whole ``rsp_top`` with the stock OpenROAD flow
-scripts on ASAP7. ``make pnr`` runs the flow with the settings of ``syn/layout.mk``
-and the constraints of ``syn/rsp_top.sdc``, then ``syn/check_layout.py``. The check
-reads the flow's reports and fails on negative setup or hold slack of any clock at
-either corner, on a clock period other than the specification's, on a router DRC
-violation or an unrouted net, and on a missing report or report section. The tools
-that run each step are listed in the tools folder.
+The top has about 445,000 cells, so we lay it out unit by unit. ``make pnr``
+synthesizes every unit module that ``rsp_top`` instantiates as its own top (the
+list and parameters are in ``syn/units.txt``, one layout per module type), runs the
+stock OpenROAD flow scripts on ASAP7 with the settings of ``syn/layout.mk`` and the
+constraints of ``syn/rsp_unit.sdc``, and then ``syn/check_layout.py``. ``UNITS``
+picks some of the units. ``make pnr-top`` lays out the whole top in the same way with
+``syn/rsp_top.sdc``. The check reads the flow's reports and fails on negative setup
+or hold slack of any clock at either corner, on a clock period other than the
+specification's, on a router DRC violation or an unrouted net, and on a missing
+report or report section. The tools that run each step are listed in the tools
+folder.
 
 .. list-table::
    :header-rows: 1
@@ -257,9 +316,13 @@ that run each step are listed in the tools folder.
    * - corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
    * - core
-     - 45 % utilization, square, 717 um on a side (513,642 um\ :sup:`2`)
+     - 45 % utilization of the synthesized cell and macro area, square
    * - macros
-     - 151, placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
+     - placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
+   * - pins
+     - M4 and M6 on the left and right edges, M5 and M7 above and below, at every track
+   * - register file pin access
+     - via cuts blocked over the pin column of every ``fakeregfile_128x64`` (``syn/layout_pin_access.tcl``)
    * - placement density
      - 0.60
    * - hold repair margin
@@ -269,8 +332,11 @@ The RAM macros have one Liberty file each, which serves both corners, and an
 abstract without layout, so their cells stay empty in the GDS. Each macro has its
 signal pins on one vertical edge, on M4 at every third track, and the edges above
 and below carry none. The halo at the sides therefore sets the channel that the
-router has for the pins. The macro placer lets halos of neighbours overlap, so
-the channel is at least 6 um, and 12 um where two pin edges face each other.
+router has for the pins.
+
+The units have up to 7,859 port bits (the peer delay unit, on a core of 95 um by
+95 um), more than one layer at every other track can take. The pins are therefore
+placed on two layers each way at every track.
 
 The reset ports drive their registers without buffers until placement, so they
 are left untimed in the floorplan step alone and are timed again from placement
@@ -279,98 +345,376 @@ beside the flow's reports: the worst setup and hold slack of each clock at each
 corner, the cell and macro counts and areas, the utilization and the count of
 unrouted nets.
 
+Register file pin access
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The abstract of ``fakeregfile_128x64`` has its 211 signal pins as 24 nm squares on
+M4 at the macro edge, 144 nm apart. Its M4 power rails are 96 nm wide and run across
+the macro from 48 nm inside that edge, so they end 24 nm from the inner side of the
+pins, and a quarter of the pins lie in line with a rail. M4 wider than 25 nm asks for
+72 nm of spacing. The M4 pad of a via is 40 nm (``VIA34``) or 46 nm (``VIA45``) long,
+so a via centred on a pin always reaches too close to a rail. Only an M4 wire that
+enters the pin from outside the macro, with its via outside the pin, is clean. The
+router finds such ways only after many passes. The one-port macros have the same
+rails, but their pins lie twice as far apart and their M4 obstruction covers the
+whole macro, and they gave almost no faults.
+
+We reproduced the faults on the one-read one-write wrapper alone, mapped to four
+register files (``rsp_ram_1r1w`` with 256 words of 128 bits), with the same config
+and SDC. Then the queue, whose next-pointer RAM has 32 register files, gave the
+faults of the whole top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make pnr-top LAYOUT_TOP=rsp_ram_1r1w``, ``make pnr UNITS=rsp_queue``)
+     - Violations after the first pass
+     - End of detailed routing
+   * - wrapper, four register files, macro settings of the second whole-top run
+     - 884, all within 0.5 um of a pin edge, 351 of them spacing to the macro's rails on M4
+     - 0 after 23 passes, 90 s
+   * - wrapper, vias kept inside M4 pins, or wires allowed off the tracks (two runs on two cores)
+     - 884 and 869
+     - 0 after 23 passes each, 165 s
+   * - wrapper, macros moved so that the pins lie on the M4 and M5 track centres
+     - 1,284
+     - stopped
+   * - queue, macro settings of the second whole-top run
+     - 6,542, 2,095 of the 2,254 left after 13 passes on M4 between a register file pin and its rails
+     - stopped after 15 passes and 11 minutes at 2,257
+   * - wrapper, via cuts blocked over the pin column
+     - 47
+     - 0 after 4 passes, 5 s
+   * - queue, via cuts blocked over the pin column
+     - 2,301
+     - 0 after 6 passes, 74 s
+
+A hook before detailed routing therefore places a routing obstruction on V3 and V4
+over a 60 nm strip of every register file, from its pin edge inwards. No via can
+then land on a pin, and the router enters every pin on M4 from outside the macro.
+The obstruction lies inside the macro outline, where the abstract already blocks
+M1 to M4, so it takes no routing resource from the standard cells. The mapping of
+the wrappers is unchanged.
+
 Results
 ~~~~~~~
 
-The figures below come from the second run of ``make pnr`` on the whole top, made
-on commit 5dfb8d2 (the RTL of b1aa411, with the proxy node table in RAM and the
-depth-path fixes) with the netlist of ``make synth`` of the same tree. Synthesis
-took 6 minutes and gave 442,750 cells (132,859 registers) and 151 macros. Its
-layout estimate missed the core clock by 69 ps on the reset port
-``gmii_rx_rst_n[3]`` into its receive FIFO synchronizers, which the estimate binds
-by the 2,000 ps crossing limit, and by 2 ps on the worst core path (the peer delay
-unit's correction register).
-
-The layout ran for 90 minutes on four cores of a shared machine and stopped in
-detailed routing. The router left 8,087 DRC violations after four rounds and some
-nets unrouted, so the flow ended before extraction, and neither the timing on
-routed wires nor the sign-off report exists. ``make pnr`` fails, and its check
-reports the missing ``6_signoff.rpt``. The timing figures are those of the flow's
-reports after global routing and repair, on wires estimated from global routes.
-The flow reports setup at WC and hold at BC, where each is worst.
+Every figure of the table below comes from ``make pnr``, and the last column from
+``make equiv``. Setup and hold slack are the worst of each clock at WC and at BC on
+extracted wires after detailed routing, with the uncertainties of the SDC. The area
+is that of the standard cells, with the clock tree and repair buffers and without
+fill and taps, plus that of the macros. The peer delay, PTP generator, register,
+transparent clock, forwarding and servo units were laid out on the RTL after the
+clock identity change (that of commit 5cecbc2). The others were laid out on
+the RTL before it (commit 05d5bb9), and synthesis gives them the same netlist on
+both, byte for byte.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item (``make pnr``)
+   * - Unit (``make pnr``)
+     - Clock
+     - Cells
+     - Macros
+     - Area, cells + macros (um\ :sup:`2`)
+     - Utilization (%)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router violations
+     - Unrouted nets
+     - Equivalence (``make equiv``)
+   * - ``rsp_ptp_fork`` (PTP record fork)
+     - ``clk``
+     - 21
+     - 0
+     - 2 + 0
+     - 1.1
+     - +330.8 / +395.3
+     - +109.7 / +40.2
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_stepconv`` (step converter)
+     - ``clk``
+     - 46,584
+     - 0
+     - 5,691 + 0
+     - 56.9
+     - +272.7 / +363.3
+     - +63.3 / +18.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_timebase`` (time base)
+     - ``clk``
+     - 3,873
+     - 0
+     - 482 + 0
+     - 53.2
+     - +224.3 / +854.4
+     - +34.1 / +19.2
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_tagger`` (tagger)
+     - ``clk``
+     - 3,817
+     - 0
+     - 453 + 0
+     - 54.7
+     - +263.3 / +357.9
+     - +45.7 / +19.9
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_tc`` (transparent clock)
+     - ``clk``
+     - 5,466
+     - 0
+     - 687 + 0
+     - 52.9
+     - +239.1 / +346.0
+     - +31.3 / +19.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_classifier`` (classifier)
+     - ``clk``
+     - 12,365
+     - 0
+     - 1,513 + 0
+     - 56.7
+     - +347.7 / +402.0
+     - +31.6 / +19.2
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_bmc`` (best master)
+     - ``clk``
+     - 29,159
+     - 0
+     - 3,126 + 0
+     - 55.7
+     - +272.6 / +363.1
+     - +35.3 / +19.0
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_ptpgen`` (PTP generator)
+     - ``clk``
+     - 4,543
+     - 0
+     - 552 + 0
+     - 57.7
+     - +746.7 / +1121.1
+     - +37.4 / +18.7
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_supgen`` (supervision generator)
+     - ``clk``
+     - 3,099
+     - 0
+     - 385 + 0
+     - 56.7
+     - +764.2 / +1120.6
+     - +24.3 / +19.5
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_pdelay`` (peer delay)
+     - ``clk``
+     - 51,155
+     - 0
+     - 5,901 + 0
+     - 64.8
+     - +342.4 / +926.8
+     - +34.9 / +15.0
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_servo`` (servo)
+     - ``clk``
+     - 45,940
+     - 0
+     - 5,531 + 0
+     - 62.2
+     - +137.5 / +313.1
+     - +41.5 / +15.1
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_mac`` (MAC)
+     - ``clk``
+     - 23,630
+     - 0
+     - 3,193 + 0
+     - 55.7
+     - +561.8 / +1311.5
+     - +23.0 / +18.7
+     - 0
+     - 0
+     - proved, exit 0
+   * -
+     - ``gmii_rx_clk``
+     -
+     -
+     -
+     -
+     - +972.7 / +986.6
+     - +65.5 / +19.4
+     -
+     -
+     -
+   * -
+     - ``gmii_tx_clk``
+     -
+     -
+     -
+     -
+     - +1699.9 / +1862.1
+     - +66.1 / +19.5
+     -
+     -
+     -
+   * - ``rsp_csr`` (registers)
+     - ``clk``
+     - 48,771
+     - 2
+     - 5,248 + 562
+     - 59.1
+     - +436.8 / +987.7
+     - +35.4 / +18.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_host`` (host port)
+     - ``clk``
+     - 15,860
+     - 8
+     - 1,897 + 2,247
+     - 52.1
+     - +153.2 / +306.0
+     - +40.0 / +13.0
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_fwd`` (forwarding)
+     - ``clk``
+     - 52,320
+     - 8
+     - 5,929 + 2,247
+     - 58.6
+     - +154.5 / +308.3
+     - +52.6 / +14.9
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_queue`` (queues)
+     - ``clk``
+     - 41,619
+     - 36
+     - 4,777 + 22,537
+     - 46.8
+     - +201.9 / +365.5
+     - +65.4 / +10.8
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_dupdisc`` (duplicate table)
+     - ``clk``
+     - 11,830
+     - 32
+     - 1,330 + 22,472
+     - 45.7
+     - +214.7 / +340.6
+     - +54.5 / +19.4
+     - 0
+     - 0
+     - proved, exit 0
+   * - ``rsp_bufmgr`` (buffer)
+     - ``clk``
+     - 63,855
+     - 65
+     - 7,015 + 120,759
+     - 46.1
+     - +7.6 / +235.1
+     - +24.9 / -14.1
+     - 0
+     - 0
+     - proved, exit 0
+
+17 of the 18 unit module types pass. One of each type holds 463,907 standard cells
+of 53,710 um\ :sup:`2` and 151 macros of 170,823 um\ :sup:`2`. Every unit routes with
+no violation and no unrouted net, every routed netlist is proved equal to its RTL,
+and setup is met everywhere. The worst setup slack at WC is that of the buffer unit
+(+7.6 ps), followed by the servo (+137.5 ps), the host port (+153.2 ps) and
+forwarding (+154.5 ps).
+
+The buffer unit fails on hold at BC in both of its attempts. Its failing paths run
+from the bank address registers (``u_ram.g_bank[n].bank_addr``) into the address
+pins of the ``fakeram7_2048x39`` macros of the banks, whose Liberty asks for 50 ps of
+hold. Its clock tree spans 65 macros across a core of 526 um with a skew of 327 ps, and
+the repair reports that the rows are packed where 848 of its hold fixes want their
+cells. The first attempt repaired hold to the 20 ps margin on estimated wires after global
+routing, and the slack on extracted wires ended at -14.1 ps. The second attempt,
+with a hold repair margin of 60 ps for this unit alone, ended at -21.7 ps (+14.3 ps
+setup at WC), because the repair then traded hold against setup and stopped at
++2.5 ps on estimated wires. The margin was taken out of the config again, and the
+table gives the first attempt.
+
+Hold slack at BC ends between +10.8 ps and +20 ps on every other unit (+40.2 ps on
+the PTP record fork), because the repair pads the ends to its 20 ps margin on
+estimated wires, and extraction takes up to 9 ps of that back.
+
+Whole top
+~~~~~~~~~
+
+The third attempt (``make pnr-top NUM_CORES=2``) laid out synthesis's netlist of the
+whole top on the RTL of commit 05d5bb9, with the hold uncertainty, the pin layers and
+the pin access hook above, in 74 minutes of flow steps on two cores. Synthesis gave
+445,767 cells (132,859 registers) and 151 macros. Detailed routing ended with no
+violation after 9 passes in 8 minutes, and every net is routed. Setup is met on
+every clock at both corners, and hold on every clock but one. The core clock misses
+hold at BC by 0.9 ps, so ``make pnr-top`` fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item (``make pnr-top``)
      - Result
    * - core clock tree
-     - 111,508 sinks, latency 402 ps to 666 ps, skew 265 ps
-   * - hold after the clock tree, before repair
-     - -600 ps worst, 117,874 endpoints failing
-   * - hold repair after the clock tree
-     - 114,358 hold buffers, stopped at the repair's limit of buffers, -16.0 ps worst
-   * - hold repair after global routing
-     - 137,249 more hold buffers, stopped at the limit again
-   * - cells after global routing
-     - 823,320 standard cells with taps and both repairs' 251,607 hold buffers, 151 macros
-   * - area after global routing
-     - 89,834 um\ :sup:`2` of standard cells and 170,823 um\ :sup:`2` of macros, 50.7 % of the core
+     - latency 440 ps to 728 ps, skew 288 ps
+   * - hold buffers
+     - 112,580 after the clock tree (stopped at the repair's limit), 61,386 after global routing, which met hold with the 20 ps margin on estimated wires
+   * - cells and area
+     - 647,407 standard cells, 80,484 um\ :sup:`2`, and 151 macros, 170,823 um\ :sup:`2`, 49.0 % of a core of 513,293 um\ :sup:`2`
    * - detailed routing
-     - 4.41 m of wire, 5.57 million vias, 28 minutes
-   * - router DRC violations after four rounds
-     - 8,087, of them 7,586 on M4, 342 on M5 and 140 on vias
-   * - extraction, timing on routed wires, unrouted net count, sign-off report
-     - not reached
+     - 34,775 violations after the first pass, 0 after the seventh, 4.05 m of wire
+   * - core clock (2,500 ps), setup WC / BC
+     - +299.2 / +1,194.1 ps
+   * - core clock, hold WC / BC
+     - +19.6 / -0.9 ps
+   * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
+     - +1,228.1 ps (port 5), +14.4 ps (port 4)
+   * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
+     - +1,591.2 ps (port 2), +19.4 ps (port 4)
 
-.. list-table::
-   :header-rows: 1
+The one failing hold path runs from a bank address register of the buffer unit
+(``u_bufmgr.u_ram.g_bank[6].bank_addr[8]``) into the address pin of a
+``fakeram7_2048x39`` macro, whose Liberty asks for 50 ps of hold. It is the same
+kind of path that fails in the buffer unit's own layout (Results above). No fourth
+attempt was run.
 
-   * - Clock (after global routing)
-     - Setup slack at WC (ps)
-     - Hold slack at BC (ps)
-   * - ``clk`` (2,500 ps)
-     - +19.1 (shortest period 2,481 ps, 403 MHz)
-     - -13.9
-   * - GMII receive (8,000 ps), worst port
-     - +4,049 (port 0)
-     - -11.1 (port 0)
-   * - GMII transmit (8,000 ps), worst port
-     - +3,062 (port 3)
-     - -11.1 (port 3)
-   * - crossings, against the 2,000 ps limit
-     - +360
-     - not checked (false path)
-
-Every one of the thirteen clocks misses hold at BC by 10.8 ps to 13.9 ps after
-repair, 24,671 endpoints in all. The worst paths are a register's own hold loop,
-from its output through one AOI or OAI gate back to its input, which has about
-49 ps of delay at BC. The SDC's 50 ps of clock uncertainty also applies to hold
-checks, and with the flop's 13 ps hold time that asks for about 63 ps. So nearly
-every register with an enable or a short input path needs hold buffers. The GMII
-domains, whose trees have about 5 ps of skew or less, miss by the same amount, so the
-skew of the core tree is not the cause. Both repairs stopped at their limit of
-buffers (a fifth of the cells) before these ends were padded. We timed the database
-after global routing again, with wires estimated from placement: with the SDC as
-written 25,314 endpoints fail hold at BC, and with a hold uncertainty of 30 ps,
-20 ps or 10 ps none does. The SDC was not changed.
-
-The router faults are not in the channels. 8,075 of them lie within 3 um of the
-pin edge of a ``fakeregfile_128x64`` macro, most at the edge itself. The abstract
-of that macro has its 211 signal pins as 24 nm squares on M4, placed between M4
-power rails that run across the macro from 48 nm inside its edge at a pitch of
-384 nm. Of the violations, 5,211 are spacing faults or shorts between a wire at a
-pin and such a rail, 2,253 are against the macro's obstruction and 622 are between
-signals. The register files of the queue's next-pointer RAM (691), of the counter
-RAMs of the shared buffer (625), the host's store (272), the proxy tables (493)
-and the register block's counters (172) carry most of them. The first run had the
-same kind of faults with 2 um channels (4,329, of them 3,930 on M4), so widening
-the channels did not remove them.
-
-The first run of ``make pnr``, on the RTL before the depth-path fixes and with a
-2 um halo at 50 % utilization, reached detailed routing in 87 minutes. After
-global routing it met setup with +70 ps and missed hold by 0.06 ps, and on the
-routed database with placement wire estimates BC hold missed by 14.3 ps.
+Two earlier attempts on the whole top, with the SDC's 50 ps uncertainty on hold as
+well as setup and without the pin access hook, failed the layout check. The first (2 um
+halo, 50 % utilization) ended detailed routing with 4,329 router violations, and
+the second (6 um halo at the pin sides, 45 % utilization) with 8,087, of them 8,075
+within 3 um of a register file pin edge. In the second, the hold repairs stopped at
+their buffer limit after 251,607 buffers, and every clock missed hold at BC by
+10.8 ps to 13.9 ps after global routing, on registers' own enable loops of about
+49 ps at BC against the 63 ps that 50 ps of uncertainty and the flop's hold time
+ask for. Setup was met with +19.1 ps at WC (+70 ps in the first run).
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -378,8 +722,9 @@ Netlist checks
 The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
-that the flat netlist does not have. All three checks below were run on the
-netlist of ``make synth`` of commit 5dfb8d2.
+that the flat netlist does not have. The first two checks below were run on the
+netlist of ``make synth`` of this tree (the RTL of commit 5cecbc2, without XOR and
+XNOR cells), the third on that of commit 5dfb8d2.
 
 .. list-table::
    :header-rows: 1
@@ -389,43 +734,41 @@ netlist of ``make synth`` of commit 5dfb8d2.
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed in 32 min, 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
+     - passed in 10 min, 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
    * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
      - passed, 70,500 checks, every control output known after reset
    * - synthesis's netlist against the RTL, after the resets
-     - ``make equiv EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
+     - ``make equiv-top EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
      - no answer in two runs (exit 2), a fail
 
 Equivalence
 ~~~~~~~~~~~
 
-The equivalence check compares the netlist with a reference written from the RTL,
-with the macros compared at their pins. Both designs start from any state, all
-resets are held for four cycles, and from then on every output and macro pin must
-agree. Registers that no reset sets power up free in both.
+The equivalence check compares a routed netlist with a reference written from the
+RTL, with the macros compared at their pins. ``make equiv`` checks every routed unit
+against the RTL of that unit with the same parameters, guided by the stages of the
+unit's synthesis. Only a proof passes.
 
-The first runs found the netlists different from the RTL at ``wd_in[0]`` of a
-macro of the queue's pool RAM, in the first cycle after the resets. The pin is
-driven by ``in_entry``, a data register without a reset. Synthesis had made 2,103
-unreset register bits into constants, taking each to power up with the one value
-it loads. The RTL register holds an unknown power-up value until its first load,
-so the check sees a difference at a macro pin that the register drives, before
-any write. A small design with an unreset register that loads one constant into a
-macro pin gives the same difference (the checker names the register as one
-without partner) and passes once synthesis keeps unreset registers. Synthesis now
-keeps every register whose power-up value can outlast the four reset cycles of
-the check. That leaves 50 bits made constant, and ``in_entry`` stays as 60
-registers. The check itself is not relaxed.
+A unit of one clock is checked in reset mode. Both designs start from any state,
+``rst_n`` is held for four cycles, and from then on every output and macro pin must
+agree. Registers that no reset sets power up free in both. The MAC has three clocks,
+and the checker counts reset cycles on one clock only, so reset mode ends there
+without an answer. The MAC is therefore checked in replace mode: after four rounds
+of all three clocks, every power-up state of the netlist must act as some power-up
+state of the RTL. Nothing is compared during the four rounds, and the checker does
+not judge glitches or crossings between the clocks in this mode. The whole top has
+thirteen clocks and gets the same mode.
 
-The check has not given an answer on the netlist of this tree, so it fails. A run
-on one thread of the shared machine ended at its budget of 90 minutes while it was
-still reading the designs and the stages of synthesis. A second run on four
-threads (6,649 s of processor time, 6.1 GB) ended after 65 minutes, when the
-search for a relation between the registers of the two designs had used up its
-share of the budget without finding one. Neither run compared a point. The
-checker reports that time or memory ran short while it read the stages of
-synthesis, so these hints did not guide either run.
+The first runs on the whole top found the netlists different from the RTL at
+``wd_in[0]`` of a macro of the queue's pool RAM, in the first cycle after the resets.
+The pin is driven by ``in_entry``, a data register without a reset, which synthesis
+had made a constant because it only ever loads one value. The RTL register holds an
+unknown power-up value until its first load, so the check saw a difference at the
+macro pin before any write. Synthesis now keeps every register whose power-up value
+can outlast the four reset cycles of the check. The check itself is not relaxed.
 
-Not run: the sign-off report, timing on extracted wires, the equivalence check of
-a routed netlist (no layout routed), and a layout unit by unit.
+The whole-top check of synthesis's netlist has given no answer in two runs (90
+minutes on one thread, and 65 minutes on four threads, 6.1 GB, when the search for
+a relation between the registers of the two designs used up its share of the
+budget). Neither run compared a point, and both were made in reset mode.

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Equivalence of a netlist of rsp_top with its RTL, guided by the stages of synthesis.
+# Equivalence of a netlist of rsp_top, or of one unit, with its RTL, guided by the stages of synthesis.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -10,10 +10,16 @@ case "$build" in
 esac
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}"
 
-netlist="${1:-$build/pnr/rsp_top/results/asap7/rsp_top/base/6_final.v}"
+top="${3:-rsp_top}"
+netlist="${1:-$build/pnr/$top/results/asap7/$top/base/6_final.v}"
 name="${2:-routed}"
+shift $(( $# < 3 ? $# : 3 ))
 stages="$build/synth/stages"
 work="$build/equiv/$name"
+if [[ "$top" != rsp_top ]]; then
+  stages="$build/synth/$top/stages"
+  work="$build/equiv/$top/$name"
+fi
 inputs="$work/in"
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
 
@@ -50,7 +56,11 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
-(cd "$root" && gatesyn ref --top rsp_top -D RSP_MACROS "${lib_args[@]}" \
+parameter_args=()
+for parameter in "$@"; do
+  parameter_args+=(-G "$parameter")
+done
+(cd "$root" && gatesyn ref --top "$top" -D RSP_MACROS "${parameter_args[@]}" "${lib_args[@]}" \
   --findings "$inputs/findings.txt" -o "$inputs/ref.v" "${sources[@]}") 2>&1 | tee "$work/ref.log"
 
 cp "$netlist" "$inputs/net.v"
@@ -62,29 +72,45 @@ golden_x=free
 if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt"; then
   golden_x=dont_care
 fi
-# Synthesis sets registers that no reset sets to constants, so both designs are compared after
-# the resets of the specification. Several clocks, so the pulse guard is off.
 lib_list="$(printf "'in/libs/%s', " $(cd "$inputs/libs" && ls))"
 clock_list="'clk'"
-reset_list="rst_n: 0"
-for port in 0 1 2 3 4 5; do
-  clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
-  reset_list+=", 'gmii_rx_rst_n[$port]': 0, 'gmii_tx_rst_n[$port]': 0"
-done
+if [[ "$top" == rsp_top ]]; then
+  for port in 0 1 2 3 4 5; do
+    clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
+  done
+else
+  for side in rx tx; do
+    if grep -Eq "^\s*input gmii_${side}_clk;" "$inputs/net.v"; then
+      clock_list+=", 'gmii_${side}_clk'"
+    fi
+  done
+fi
+
+# Synthesis sets registers that no reset sets to constants, so a design of one clock
+# is compared after the reset of the specification. With several clocks the reset
+# cycles cannot be counted on one clock, so the check runs in mode replace: after four
+# rounds of every clock, each power-up of the netlist must act as some power-up of the
+# RTL. The rounds themselves are not compared, and the pulse guard is off.
+mode_lines="mode: reset
+reset: {rst_n: 0}
+reset_cycles: 4"
+if [[ "$clock_list" == *,* ]]; then
+  mode_lines="mode: replace
+settle_on: each_clock
+settle_ticks: 4
+control_rule: off"
+fi
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'rsp_top'
-verilog_design2_top: 'rsp_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
-mode: reset
-reset: {$reset_list}
-reset_cycles: 4
+$mode_lines
 golden_x: $golden_x
 coarse_cells: true
 clock: [$clock_list]
-control_rule: off
 hints: ['in/stages']
 threads: ${NPROC:-2}
 budget_wall_s: ${EQUIV_BUDGET:-3600}
