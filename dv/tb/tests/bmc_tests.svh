@@ -307,6 +307,7 @@ endtask
 task automatic test_bmc_ring();
   localparam int Nodes = 4;
   localparam int NewMaster = 2;
+  int intervals = test_count("intervals", 12);
   rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd50);
   rsp_model_pkg::rsp_model_bmc model[Nodes];
   rsp_model_pkg::model_gen_t gen[Nodes];
@@ -396,7 +397,7 @@ task automatic test_bmc_ring();
     from[port] = rsp_tb_env::phy(NewMaster, port).received.size();
   bmc_read(NewMaster, REG_GEN_SYNC_SENT, sent_before[0]);
   bmc_read(NewMaster, REG_GEN_ANNOUNCE_SENT, sent_before[1]);
-  #120us;
+  #(intervals * BMC_SYNC_INTERVAL);
 
   bmc_read(NewMaster, REG_GEN_SYNC_SENT, sent_after[0]);
   bmc_read(NewMaster, REG_GEN_ANNOUNCE_SENT, sent_after[1]);
@@ -412,12 +413,13 @@ task automatic test_bmc_ring();
   sync_count = bmc_check_sequence($sformatf("n%0d Sync", NewMaster), syncs);
   announce_count = bmc_check_sequence($sformatf("n%0d Announce", NewMaster), announces);
   rsp_tb_env::check(
-      sync_count >= 10 && announce_count >= 4, $sformatf(
-      "%0d Syncs and %0d Announces left every port in 150 us", sync_count, announce_count));
+      sync_count >= intervals - 2 && announce_count >= intervals / 3, $sformatf(
+      "%0d Syncs and %0d Announces left every port in %0d us", sync_count, announce_count,
+      intervals * 10 + 30));
   rsp_tb_env::check(late == 0, $sformatf("GEN_LATE is %0d", late));
   $display(
-      "MEASURE bmc_ring n%0d sent %0d Syncs and %0d Announces to every port in 150 us, GEN_SYNC_SENT moved %0d, GEN_ANNOUNCE_SENT %0d",
-      NewMaster, sync_count, announce_count, sent_after[0] - sent_before[0],
+      "MEASURE bmc_ring n%0d sent %0d Syncs and %0d Announces to every port in %0d us, GEN_SYNC_SENT moved %0d, GEN_ANNOUNCE_SENT %0d",
+      NewMaster, sync_count, announce_count, intervals * 10 + 30, sent_after[0] - sent_before[0],
       sent_after[1] - sent_before[1]);
   rsp_tb_env::check(bmc_fast_changes == 0, "a port changed state twice within a holdoff");
   check_pcaps();

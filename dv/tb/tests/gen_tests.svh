@@ -227,6 +227,8 @@ task automatic test_gen_two_step_slave();
   localparam longint MasterSec = 64'd1_000;
   localparam longint MasterNs = 64'd123_456_789;
   localparam real LimitNs = 10.0;
+  int settle_us = test_count("settle_us", 150);
+  int reads = test_count("reads", 4);
   rsp_model_pkg::model_gen_t gen[Nodes];
   bit [31:0] control;
   bit [31:0] word;
@@ -258,7 +260,7 @@ task automatic test_gen_two_step_slave();
     bmc_write(node, REG_SERVO_KI, 32'd0);
     bmc_write(node, REG_SERVO_CTRL, SERVO_ENABLE | SERVO_STEP | SERVO_FROM_BMC);
   end
-  #((BMC_TIMEOUT_TICKS + 2 * BMC_HOLDOFF_TICKS + 2 * BMC_SWEEP_TICKS + 150) * BMC_TICK);
+  #((BMC_TIMEOUT_TICKS + 2 * BMC_HOLDOFF_TICKS + 2 * BMC_SWEEP_TICKS) * BMC_TICK + settle_us * 1us);
 
   bmc_read(0, REG_BMC_STATE, word);
   rsp_tb_env::check(word[BMC_GRANDMASTER], $sformatf("n0 is not grandmaster, BMC_STATE 0x%08h",
@@ -287,7 +289,7 @@ task automatic test_gen_two_step_slave();
     rsp_tb_env::check(samples[1] - samples[0] >= 6, $sformatf(
                       "n%0d servo took %0d samples in 50 us", node, samples[1] - samples[0]));
     rsp_tb_env::check(pairs > 0, $sformatf("n%0d servo combined no pair", node));
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < reads; i++) begin
       gen_time_offset(0, node, offset_ns);
       rsp_tb_env::check(offset_ns >= -LimitNs && offset_ns <= LimitNs, $sformatf(
                         "n%0d PTP time %0.2f ns off node 0", node, offset_ns));

@@ -199,7 +199,7 @@ endfunction
 // tagged, and to its interlink, untagged (DR7). Every slave, including node 3 behind the
 // interlink, must name the RedBox as grandmaster and use its Syncs, and its offset against the
 // stopped grandmaster's true time must stay below 1 us with the time never moving back.
-task automatic bmc_redbox_gm_run(mode_e mode, int held, int following);
+task automatic bmc_redbox_gm_run(mode_e mode, int settle, int held, int following);
   rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd50);
   rsp_model_pkg::rsp_model_bmc model[GM_NODES];
   rsp_model_pkg::model_gen_t gen[GM_NODES];
@@ -324,7 +324,7 @@ task automatic bmc_redbox_gm_run(mode_e mode, int held, int following);
       real offset = real'(snap_ptp[node] - gm.epoch_ns) - snap_at[node] / 1ns;
       if (snap_ptp[node] <= last_ptp[node]) moved_back[node]++;
       last_ptp[node] = snap_ptp[node];
-      if (n < acquired_at + 30) continue;
+      if (n < acquired_at + settle) continue;
       last_offset[node] = offset;
       if (node == GM_REDBOX) begin
         if (offset > redbox_lead_worst || -offset > redbox_lead_worst)
@@ -335,7 +335,7 @@ task automatic bmc_redbox_gm_run(mode_e mode, int held, int following);
         worst[node] = offset < 0 ? -offset : offset;
     end
 
-    if (failed_at < 0 && n == acquired_at + 30 + held) begin
+    if (failed_at < 0 && n == acquired_at + settle + held) begin
       model[GM_REDBOX].clear();
       model[GM_REDBOX].hear(0, gm.dataset, {gm.clock_id, 16'd1});
       model[GM_REDBOX].hear(1, gm.dataset, {gm.clock_id, 16'd1});
@@ -482,11 +482,13 @@ task automatic bmc_redbox_gm_run(mode_e mode, int held, int following);
 endtask
 
 task automatic test_bmc_redbox_gm();
-  bmc_redbox_gm_run(MODE_HSR_SAN, 5, 36);
+  bmc_redbox_gm_run(MODE_HSR_SAN, test_count("settle", 30), test_count("held", 5),
+                    test_count("following", 36));
 endtask
 
 task automatic test_bmc_redbox_gm_prp();
-  bmc_redbox_gm_run(MODE_HSR_PRP, 5, 36);
+  bmc_redbox_gm_run(MODE_HSR_PRP, test_count("settle", 30), test_count("held", 5),
+                    test_count("following", 36));
 endtask
 
 // TWO-STEP GENERATOR

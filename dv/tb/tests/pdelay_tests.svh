@@ -682,7 +682,7 @@ endfunction
 task automatic test_pdelay_ring();
   localparam int IntervalUs = 25;
   localparam int Shift = 2;
-  localparam int Intervals = 14;
+  int intervals = test_count("intervals", 14);
   realtime cable[4][NUM_RING];
   counters_t frames_before[4][NUM_RING];
   longint measured[4][NUM_RING];
@@ -715,7 +715,7 @@ task automatic test_pdelay_ring();
     rsp_tb_env::apb(node).write_ok(REG_PD_CTRL, 32'h0F);
   end
   enabled_at = $realtime;
-  #(Intervals * IntervalUs * 1us);
+  #(intervals * IntervalUs * 1us);
 
   for (int node = 0; node < 4; node++) begin
     for (int port = 0; port < NUM_RING; port++) begin

@@ -136,8 +136,8 @@ task automatic qb_gm_send(rsp_model_pkg::rsp_model_gm gm, rsp_model_pkg::rsp_mod
 endtask
 
 task automatic test_quadbox_gm();
-  localparam int Settled = 6;
-  localparam int Following = 22;
+  int settled = test_count("settle", 6);
+  int following = test_count("following", 22);
   rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd50);
   rsp_model_pkg::model_gen_t gen[7];
   bit [5:0] ports[7];
@@ -210,7 +210,7 @@ task automatic test_quadbox_gm();
   start = (real'(longint'($realtime / 1us)) + 2.0) * 1us;
 
   // SYNC INTERVALS
-  for (int n = 0; failed_at < 0 || n < failed_at + Following; n++) begin
+  for (int n = 0; failed_at < 0 || n < failed_at + following; n++) begin
     realtime sent_at = start + n * BMC_SYNC_INTERVAL;
     bit gm_up = failed_at < 0;
     bit acquired = 1'b1;
@@ -262,7 +262,7 @@ task automatic test_quadbox_gm();
       end
     end
 
-    if (failed_at < 0 && n == acquired_at + Settled) begin
+    if (failed_at < 0 && n == acquired_at + settled) begin
       for (int port = 0; port < NUM_RING; port++) begin
         rsp_gmii_phy phy = rsp_tb_env::phy(QB_GM_BOX, port);
         from[port] = phy.received.size();
@@ -300,7 +300,7 @@ task automatic test_quadbox_gm();
   // EVERY SLAVE FOLLOWS THE BOX
   for (int node = 0; node < nodes; node++) begin
     int slaves = 0;
-    int intervals = Following - claim_intervals - 2;
+    int intervals = following - claim_intervals - 2;
     if (node == QB_GM_BOX) continue;
     rsp_tb_env::check(!bmc_master_at.exists(node), $sformatf("slave-only n%0d became master", node));
     bmc_read(node, REG_BMC_STATE, word);
