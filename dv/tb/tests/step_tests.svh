@@ -133,7 +133,6 @@ endtask
 // ports, and the converted Syncs travel on round the ring as one-step Syncs.
 task automatic test_step_ring();
   int index = 0;
-  int rounds = test_count("rounds", 6);
   if (!ring_four_ready()) return;
   ring_cable(4);
   ring_start(4, 1'b1, 1'b1);
@@ -143,7 +142,7 @@ task automatic test_step_ring();
     end
   end
   ring_host_frames(3, 80);
-  for (int round = 0; round < rounds; round++) begin
+  for (int round = 0; round < 6; round++) begin
     for (int node = 0; node < 4; node++) begin
       bit [47:0] addr = ring_node_addr(node);
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin

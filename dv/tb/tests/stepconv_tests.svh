@@ -47,17 +47,14 @@ endfunction
 // originTimestamp is the preciseOriginTimestamp and whose correctionField holds both
 // corrections, the ingress link delay and a residence time. No Follow_Up leaves nodes 1 to 3.
 task automatic test_ring_two_step();
+  localparam int Syncs = 6;
   localparam longint MaxResidence = longint'(20_000) << 16;  // ns x 2^16, store-and-forward
-  int syncs = test_count("syncs", 6);
-  longint sync_corr[];
-  longint follow_corr[];
-  bit [79:0] origin[];
+  longint sync_corr[Syncs];
+  longint follow_corr[Syncs];
+  bit [79:0] origin[Syncs];
   longint link_delay[4][NUM_RING];
   virtual rsp_node_tb_if node_vif;
   if (!ring_four_ready()) return;
-  sync_corr = new[syncs];
-  follow_corr = new[syncs];
-  origin = new[syncs];
   ring_cable(4);
   ring_start(4);
   for (int node = 0; node < 4; node++) begin
@@ -68,7 +65,7 @@ task automatic test_ring_two_step();
   end
 
   node_vif = rsp_tb_env::node(0).vif;
-  for (int i = 0; i < syncs; i++) begin
+  for (int i = 0; i < Syncs; i++) begin
     rsp_model_pkg::rsp_model_frame sync;
     rsp_model_pkg::rsp_model_frame follow;
     sync_corr[i] = longint'($urandom_range(5000)) << 16;
@@ -85,7 +82,7 @@ task automatic test_ring_two_step();
   end
   ring_drain();
 
-  for (int i = 0; i < syncs; i++) begin
+  for (int i = 0; i < Syncs; i++) begin
     bit [15:0] seq_id = 16'h0700 + 16'(i);
     // Node 1 converts the copy from its port A and sends it on B, node 3 the copy from
     // its port B and sends it on A.
