@@ -17,7 +17,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI within half an hour
-     - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` (not a measured run) gives 2,059 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 35 minutes with lint and installation (Verification, section Continuous integration). The tests now take 9,899 slot-seconds of the table instead of 12,535, and the steps take 6,531. Most of the rest lies in tests whose span no frame count sets (the best-master and servo tests, ``pdelay_ring`` and ``reconfig_short``) and in the start and drains of the network tests, which the CI forms do not shorten.
+     - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` with the 25 CI forms (not a measured run) gives 1,931 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 33 minutes with lint (Verification, section Continuous integration). The tests take 8,915 slot-seconds of the table and the steps 6,531, and the plan leaves almost no slot idle, so a runner under 1,650 s would need the tests to lose another 2,246 slot-seconds. Most of the rest lies in the QuadBox tests, in the waits of the best-master and servo tests for the timeouts, holdoffs and settling, in ``reconfig_short`` and ``redbox_proxy_table``, and in the start and drains of the network tests, which the CI forms do not shorten. The CI forms of the best-master, servo and peer delay tests take 77 to 94 % of the processor time of their full forms, and those of the two RedBox tests take 83 and 94 % although they simulate a third less time. The table holds the wall times of one CI run beside processor times taken on a loaded machine, so the plan can be off either way.
    * - 1,000 reconfigurations at 80 % load
      - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
    * - 400 MHz core clock at the slow corner, layout sign-off

@@ -1923,21 +1923,38 @@ CI runs the longest tests in a shorter form. Such a test takes a frame, round or
    * - ``ring_sync``
      - ``+syncs=8 +rounds=2``
      - 8 Syncs after 2 rounds of traffic (24 after 6)
+   * - ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``
+     - ``+settle=15 +held=2 +following=26``
+     - 15 Sync intervals of settling after every servo acquired, 2 checked intervals before the grandmaster stops and 26 from its stop (30, 5 and 36), so the claim and 11 intervals after it are kept
+   * - ``quadbox_gm``
+     - ``+settle=4 +following=18``
+     - 4 intervals after acquisition before the grandmaster stops and 18 from its stop (6 and 22), with the claim after 8
+   * - ``gen_two_step_slave``
+     - ``+settle_us=90 +reads=2``
+     - 90 µs for the servos after the timeout, holdoffs and sweeps, and two offset snapshots per slave (150 µs and four)
+   * - ``bmc_ring``
+     - ``+intervals=6``
+     - node 2's frames checked over 90 µs, with at least 4 Syncs and 2 Announces on every port (150 µs, 10 and 4)
+   * - ``pdelay_ring``
+     - ``+intervals=8``
+     - 8 request intervals of 25 µs before the link delays are read (14)
 
 The coverage subset ``dv/coverage/cov_ci.txt`` runs the CI forms of ``commit_rx_other_copy`` and ``commit_every_tx_cycle_256``, and with them reached the same line, branch and cover-point figures as with the full forms (Coverage, section Results). The full coverage list and the cover-point list run the full forms.
 
+The best-master and servo tests must still pass through the grandmaster's stop, the timeout and holdoff before the claim and the settling after it, so their CI forms only shorten the intervals before the stop and after the settling. In ``bmc_ring`` the least numbers of Syncs and Announces follow the intervals waited (two fewer Syncs than intervals, and one Announce for every three).
+
 These long tests keep their full length in CI:
 
-- ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``bmc_ring``, ``gen_two_step_slave`` and ``quadbox_gm``, whose span is set by the best-master timeouts and holdoffs and the servo's settling time.
 - ``reconfig_short``, because fewer than 10 changes would drop its check that a commit landed inside a frame.
-- ``redbox_proxy_table``, whose span is the ageing of the proxy node table.
+- ``redbox_proxy_table``, whose span is the ageing of the proxy node table, two ticks of 2^20 cycles.
 - ``redbox_san_ring``, whose four rounds each send a different kind of frame.
-- ``pdelay_ring``, which takes no count plusarg yet.
+- ``review_corrupt_copy``, ``review_short_loop``, ``sup_ring``, ``ring_bad_fcs_cut``, ``ring_own_sole``, ``step_timeouts`` and ``dup_seq_wrap``, whose time goes into the start of the ring, the drains and fixed waits (the step converter's hold ticks in ``step_timeouts``), not into a count of frames or rounds.
+- ``step_ring`` and ``ring_two_step``, whose forms with half their rounds or Syncs took 93 % and 101 % of the processor time of their full forms under the same load.
 
 Order
 ~~~~~
 
-The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the coverage subset start at once, beside the two longest tests (``quadbox_commit`` and ``bmc_redbox_gm``). The proofs start once every test listed as longer has started (at about 1,330 s in the plan), and the servo model near the end.
+The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the coverage subset start at once, beside the two longest tests (``quadbox_commit`` and ``gen_two_step``). The proofs start once every test listed as longer has started (at about 1,010 s in the plan), and the servo model near the end.
 
 ``dv/tests/make_durations.py`` writes the table from the output of one or more runs, keeping the longest time seen for each job, and its header says which run it comes from. At its end the runner names every job listed at 60 s or more that took half again as long as the table says. After a full run that changed the test list or the machine, or that named such jobs, we rewrite the table with::
 
@@ -2027,6 +2044,42 @@ The full forms of ``commit_every_rx_cycle``, ``commit_every_tx_cycle``, ``dup_cl
 
 The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in their CI forms, and all tests together now take 9,899 slot-seconds of the table instead of 12,535. The QuadBox tests gained least, because starting and configuring seven switches and draining the network between phases cost the same whatever the frame count.
 
+Six more tests got CI forms afterwards, ``bmc_redbox_gm`` to ``pdelay_ring`` in the list above. Their CI forms ran by ``make test-only NPROC=3`` from an empty simulator cache while the machine's load was 36 to 74 on eight cores, and all passed. The table takes their processor times. Their full forms then ran by ``make test-only LIST=dv/tests/cases/top_full.txt`` with one or two job slots, each from a new empty cache at a load of 13 to 55, and all passed as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Table before (s)
+     - CI form (processor s)
+     - Full form (processor s)
+   * - ``bmc_redbox_gm@1``
+     - 519
+     - 272
+     - 290
+   * - ``quadbox_gm@1``
+     - 445
+     - 403
+     - 448
+   * - ``bmc_redbox_gm_prp@1``
+     - 430
+     - 218
+     - 264
+   * - ``gen_two_step_slave@1``
+     - 401
+     - 240
+     - 302
+   * - ``bmc_ring@1``
+     - 372
+     - 231
+     - 299
+   * - ``pdelay_ring@1``
+     - 350
+     - 169
+     - 218
+
+The six tests took 2,517 s in the table before and 1,533 processor-seconds in their CI forms, and all tests together now take 8,915 slot-seconds of the table. Against their full forms the CI forms save 21 to 23 % of the processor time of ``bmc_ring``, ``gen_two_step_slave`` and ``pdelay_ring``, 10 % of ``quadbox_gm`` and 6 % and 17 % of the two RedBox tests, although the grandmaster of ``bmc_redbox_gm_prp`` stops at 294 µs in the CI form and at 474 µs in the full form. Most of the fall from the table's figures therefore comes from taking processor time on a loaded machine in place of the wall time of a CI run, not from the shorter stimulus. These runs do not show where the part of a test's time that does not follow its simulated time goes.
+
 .. list-table::
    :header-rows: 1
 
@@ -2038,13 +2091,16 @@ The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in the
      - 2,059 s
    * - as above, with one more single-switch test of 120 s
      - 2,074 s
+   * - the table with the six later CI forms, with the same steps
+     - 1,931 s
 
-With lint and synthesis lint (about 35 s) before the runner, the plan comes to about 35 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. The plan is uncertain both ways:
+With lint and synthesis lint (about 35 s) before the runner, the plan comes to about 33 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. A runner time of 1,650 s would leave the tests 6,669 slot-seconds beside the 6,531 of the steps, which is 2,246 fewer than the table holds now. The plan is uncertain both ways:
 
 - ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, and the eight full forms above took 0.4 to 0.8 times their table figures in processor time. So the processor times of the CI forms are likely low against the wall times of the rest of the table, most of all for the tests of one to four switches.
+- In the same runs ``step_ring`` and ``ring_two_step`` took 171 and 136 processor-seconds in their full forms, against 141 s and 120 s of wall time in the table, so processor time on the loaded machine is not below the CI run's wall time for every test.
 - The table's figures come from a run whose runner took 2,618 s, while the next ``.ci/run`` took 2,086 s, so the rest of the table is likely high.
 - The coverage subset with the CI forms of two commit sweeps ran in 1,012 s on three cores of the loaded machine, which is also its figure in the table. On the footing of the CI run it should be shorter, because the two sweeps took 8 to 11 minutes each in their full forms and 109 s and 162 s now.
 
-The steps take 6,531 of the 16,430 slot-seconds of the plan. Most of the remaining test time is in tests whose span no frame count sets: the best-master and servo tests (``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``quadbox_gm``, ``gen_two_step_slave``, ``bmc_ring``), ``pdelay_ring``, ``reconfig_short`` and the fixed start of the network tests. ``ring_start`` configures and commits one switch after another, about 5.3 µs each, and every ``ring_drain`` waits 20 µs with the network quiet.
+The steps take 6,531 of the 15,446 slot-seconds of the plan. Most of the remaining test time is in the QuadBox tests, in the best-master and servo tests, whose CI forms still wait for the acquisition, the timeouts and holdoffs and the settling after a claim, in ``reconfig_short`` and ``redbox_proxy_table``, and in the fixed start of the network tests. ``ring_start`` configures and commits one switch after another, about 5.3 µs each, and every ``ring_drain`` waits 20 µs with the network quiet.
 
 The simulator's cache holds the elaborated design of each configuration, which takes a few seconds to make (about 7 CPU-seconds for seven switches) and is shared by every test of that configuration. It also lets a run that repeats an earlier run of the same configuration skip most of its work. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 214 after a run of itself with another seed and 28 when repeated, and ``init_phase`` took 95 CPU-seconds at first and 12 to 24 when repeated with another ``+rundir``, an extra plusarg, another ``+seed`` or another simulator seed, which left its run unchanged. CI runs each test once, so only the design is shared, and the rest of a test's time is its own simulation. No build is repeated per test that one per configuration would save. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
