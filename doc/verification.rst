@@ -2044,7 +2044,7 @@ The full forms of ``commit_every_rx_cycle``, ``commit_every_tx_cycle``, ``dup_cl
 
 The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in their CI forms, and all tests together now take 9,899 slot-seconds of the table instead of 12,535. The QuadBox tests gained least, because starting and configuring seven switches and draining the network between phases cost the same whatever the frame count.
 
-Six more tests got CI forms afterwards, ``bmc_redbox_gm`` to ``pdelay_ring`` in the list above. Their CI forms ran by ``make test-only NPROC=3`` from an empty simulator cache while the machine's load was 36 to 74 on eight cores, and all passed. The table takes their processor times. Their full forms then ran by ``make test-only LIST=dv/tests/cases/top_full.txt`` with one or two job slots, each from a new empty cache at a load of 13 to 55, and all passed as well.
+Six more tests got CI forms afterwards, ``bmc_redbox_gm`` to ``pdelay_ring`` in the table of CI forms (section CI forms of long tests). Their CI forms ran by ``make test-only NPROC=3`` from an empty simulator cache while the machine's load was 36 to 74 on eight cores, and all passed. The table takes their processor times. Their full forms then ran by ``make test-only LIST=dv/tests/cases/top_full.txt`` with one or two job slots, each from a new empty cache at a load of 13 to 55, and all passed as well.
 
 .. list-table::
    :header-rows: 1
