@@ -2,6 +2,7 @@
 
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -23,7 +24,7 @@ RUNS = [
 ]
 
 
-def build(name, changes, folder):
+def build(name, changes, folder, threads):
     text = (MODELS / f"{name}.m").read_text()
     for constant, value in changes.items():
         text, count = re.subn(rf"^(\s*{constant}:\s*)\S+;", rf"\g<1>{value};", text,
@@ -33,20 +34,24 @@ def build(name, changes, folder):
     tag = "_".join([name] + [f"{key.lower()}_{value}" for key, value in changes.items()])
     source = folder / f"{tag}.m"
     source.write_text(text)
-    subprocess.run(["rumur", "--deadlock-detection", "stuck", str(source),
-                    "-o", str(folder / f"{tag}.c")], check=True)
+    subprocess.run(["rumur", "--deadlock-detection", "stuck", "--threads", str(threads),
+                    str(source), "-o", str(folder / f"{tag}.c")], check=True)
     subprocess.run(["cc", "-O2", "-mcx16", "-o", str(folder / tag), str(folder / f"{tag}.c"),
                     "-lpthread"], check=True)
     return tag
 
 
 def main():
+    if shutil.which("rumur") is None:
+        sys.exit("run_models: rumur is not installed (Debian package rumur)")
+    # The checker would otherwise start a thread per hardware thread of the machine.
+    threads = max(1, int(os.environ.get("NPROC", "1")))
     folder = ROOT / os.environ.get("BUILD", "build") / "model"
     folder.mkdir(parents=True, exist_ok=True)
     failures = 0
-    print(f"{'run':48} {'states':>12} {'seconds':>8}  result")
+    print(f"{'run':48} {'states':>12} {'seconds':>8}  result  ({threads} threads)")
     for name, changes, should_pass in RUNS:
-        tag = build(name, changes, folder)
+        tag = build(name, changes, folder, threads)
         start = time.time()
         try:
             proc = subprocess.run([str(folder / tag)], stdout=subprocess.PIPE,
@@ -65,11 +70,13 @@ def main():
                           output, re.M)
         if timed_out:
             result = f"FAIL: over {TIME_LIMIT} s"
-        elif passed == should_pass:
-            result = "pass" if passed else f"fails as it should: {found.group(1) if found else ''}"
+        elif should_pass:
+            result = "pass" if passed else "FAIL: " + (found.group(1) if found else "no verdict")
         else:
-            result = "FAIL: " + (found.group(1) if found else "no error found")
-        if timed_out or passed != should_pass:
+            # A variant must fail on a property, not on a crash of the checker.
+            result = (f"fails as it should: {found.group(1)}" if found and not passed
+                      else "FAIL: " + ("no error found" if passed else "no property failed"))
+        if not result.startswith(("pass", "fails as it should")):
             failures += 1
         print(f"{tag:48} {states[-1] if states else '-':>12} {elapsed:8.1f}  {result}",
               flush=True)
