@@ -1142,6 +1142,45 @@ Both simulators
 In CI
   The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
 
+Protocol models
+---------------
+
+``make model`` checks the two Murphi models of duplicate discard, which the duplicate-discard design note describes in its section Models, with rumur. Each model must finish with no error and no deadlock. Each of the four variants drops one rule of the design, or asks for more than the design gives, and must stop on a failed property, not on a crash or a time-out, which shows that the checks can fail. Every run is limited to 300 s, and the checker runs on ``NPROC`` threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``dup_msg``
+     - 1,465,697
+     - 105.1 s
+     - no error, no deadlock
+   * - ``dup_msg`` asking for one host delivery across the commit (``STRICT_ONCE``)
+     - 5,541
+     - 0.3 s
+     - fails on "host gets a frame at most once"
+   * - ``dup_msg`` with an UNDO that clears the port (``UNDO_MARKS_ERR`` false)
+     - 1,263
+     - 0.1 s
+     - fails on "never twice out one port"
+   * - ``dup_pipe``
+     - 17,820,728
+     - 217.9 s
+     - no error, no deadlock
+   * - ``dup_pipe`` without the index stall (``INDEX_STALL`` false)
+     - 95,437
+     - 0.3 s
+     - fails on "hit differs from the atomic table"
+   * - ``dup_pipe`` with a walk that does not yield (``SCRUB_YIELDS`` false)
+     - 993,950
+     - 8.5 s
+     - fails on "request waited too long"
+
+These figures come from ``make model NPROC=1`` on one thread, on a machine with a load of about 35 on eight cores. The models do not read the RTL, and the model files are those of the measured commit.
+
 Formal proofs
 -------------
 
