@@ -26,6 +26,8 @@ Missed targets
      - The difference that ``make equiv`` found at a macro pin of the queue's pool RAM came from synthesis making unreset registers into constants (``u_queue`` ``in_entry``), and synthesis now keeps them (a small design with the same register then proves equal in reset mode). On the netlist of this tree the whole-top check gave no answer in two runs (90 minutes on one thread, 65 minutes on four threads, exit 2), and no routed netlist exists, so the check does not pass. No proof unit by unit was run.
    * - every enabled mutant killed, every part of the design with rows in CI
      - Rows 42 (tagger) and 63 (top level) survive their tests and have no passing equivalence proof, so their parts are left out of ``dv/mutants/enabled.txt``. Row 42 changes a length that is only picked for formats that insert no tag or trailer, and row 63 the receive time of the node's own supervision frames, which only PTP frames and frames delivered to the host show, so both may leave every output unchanged, but no proof of either has passed. Row 61 is run against ``reset_rx`` through ``dv/mutants/new_tests.txt`` and is killed, so the shared wrappers of ``rtl/common`` are enabled. Rows 44, 50, 56 and 58 are proved equivalent and run as proofs in ``make mutants``. The last full ``make mutants NPROC=2`` took 2,855 s on a loaded machine, above the half hour that CI aims at.
+   * - line and branch coverage over the full list ``dv/coverage/cov_tests.txt`` on the current tree
+     - Not measured. ``make coverage NPROC=2`` on commit 806924a had not finished when the figures were due, because its Verilator build and long commit sweeps ran about twice as slow on the loaded machine as before. The last full-list figures (98.3 % of lines, 97.6 % of branches) come from an earlier tree, and the cover points were measured on this tree by ``make cover-points`` (Verification, section Coverage).
 
 Failing tests
 -------------

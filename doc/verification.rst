@@ -427,24 +427,26 @@ Measurements
      - Result
    * - ``latency_idle``
      - under 1 µs for every size, with and without VLAN
-     - worst 536 ns (``data``) and 544 ns (``data_vlan``), 1,459 sizes each, 592 ns (``sync``), 600 ns (``sync_vlan``)
+     - worst 536 ns (``data``) and 544 ns (``data_vlan``), 1,459 sizes each, 592 ns (``sync``) and 600 ns (``sync_vlan``), 200 Syncs each
    * - ``latency_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
      - worst 13,064 ns (``data``) and 12,976 ns (``data_vlan``) over 100 ring frames each
    * - ``latency_quadbox_idle``
      - under 1 µs for every copy of a QuadBox
-     - worst 528 ns into the other ring (``other_ring``, 836 copies) and 528 ns into the same ring (``same_ring``, 418 copies), 568 ns for one-step Syncs into either ring (80 and 40 copies)
+     - worst 528 ns into the other ring (``other_ring``, 836 copies) and 528 ns into the same ring (``same_ring``, 418 copies), 608 ns for one-step Syncs into either ring (80 and 40 copies)
    * - ``latency_quadbox_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
      - worst 13,056 ns into the other ring (200 copies) and 13,088 ns into the same ring (100 copies)
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
-     - worst 2.485 ns over 10,040 Syncs, 1.940 ns over the 40 two-step Syncs held up to 1 ms
+     - worst 2.481 ns over 10,040 Syncs (2.481 ns over 6,694 without VLAN, 2.457 ns over 3,346 with), 1.934 ns over the 40 two-step Syncs held up to 1 ms
    * - ``tc_accuracy_quadbox``
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
-     - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.469 ns over the 2,040 copies into the same ring
+     - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.434 ns over the 2,040 copies into the same ring
 
-These figures come from one run of each in the simulator, seed 1 (``make latency``, ``make tc-accuracy``), each on the RTL of this tree before its last merges. ``latency_idle`` and ``latency_load`` ran with the proxy node table in RAM and the timestamp and tagger path changes, before the forwarding, peer delay and servo changes. The table in RAM adds up to five cycles to every record, which moved the idle figures up by up to 16 ns. The QuadBox latency rows ran alone (``make test-only``) with the QuadBox ingress mark and a parking slot per port, before the proxy table in RAM. The transparent-clock rows ran with the clock identity registers and the servo's flush at a set, before the forwarding and proxy table changes, on a loaded machine with the runner's time limit raised to 9,000 s (``tc_accuracy`` took 343 s and ``tc_accuracy_quadbox`` 163 s). None of them was repeated on the merged tree.
+Every run passed. The figures come from one run of each at seed 1 in the simulator, on commit 806924a. The tests of ``make latency``, ``make tc-accuracy``, ``make oc-accuracy`` and ``make failover`` ran together in one test runner on one job slot, as ``python3 dv/run_tests.py --only`` with the eight tests of ``dv/tests/cases/top_measure.txt`` and the runner's time limit raised with ``--timeout 9000``, because the machine was loaded about four times over by other jobs. ``dv/tests/oc_predict.py`` ran before them, as ``make oc-accuracy`` runs it. Wall times were 499 s (``latency_idle``), 151 s (``latency_load``), 100 s and 84 s (the QuadBox latency runs), 728 s (``tc_accuracy``) and 513 s (``tc_accuracy_quadbox``).
+
+In the run before the proxy node table moved into RAM, the one-step Syncs through a QuadBox took 568 ns, 40 ns less than now. The cause was not looked into, and the figure stays well inside its target.
 
 Assumptions
 ~~~~~~~~~~~
@@ -648,7 +650,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
 
 We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and the per-port form of ``ptp_clock_id`` of that time, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
 
-The first two figures come from one run each in the simulator (``make oc-accuracy``, ``make failover``, with the runner's time limit raised to 9,000 s on a loaded machine, where ``oc_accuracy`` took 754 s and ``oc_failover`` 152 s) on the tree with the clock identity registers and the servo's flush at a set, and the QuadBox and RedBox figures from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the tree with the one clock identity of the ``CLOCK`` block (479 s and 447 s of wall time on a machine loaded about six times over). Both differ from the runs before (node 3 of ``bmc_redbox_gm`` reached 3.72 ns there). The identity commit of this tree no longer waits for a port commit, which shifts the stimulus of both tests in time, and no other cause was looked for. ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+The first two figures come from one run each in the simulator on commit 806924a, with the tests of ``make oc-accuracy`` and ``make failover`` run in the one test runner described under Measurements (``oc_accuracy`` took 1,236 s and ``oc_failover`` 310 s of wall time). The prediction of ``dv/tests/oc_predict.py`` in that run was 17.90 ns and 24.69 ns, a ratio of 0.725, and the measured ratio of 0.748 lies inside its 90 % range. The QuadBox and RedBox figures come from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the tree with the one clock identity of the ``CLOCK`` block (479 s and 447 s of wall time on a machine loaded about six times over). Both differ from the runs before (node 3 of ``bmc_redbox_gm`` reached 3.72 ns there). The identity commit of this tree no longer waits for a port commit, which shifts the stimulus of both tests in time, and no other cause was looked for. ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1025,7 +1027,9 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
+The full list has not been measured on commit 806924a. ``make coverage NPROC=2`` was started on it after the freeze, with the Verilator build of the top-level testbench taking 856 s, and its long commit sweeps took about 20 minutes each on the loaded machine. To finish sooner, the 56 shortest single-switch rows ran beside it in two more runs of ``dv/coverage/run_coverage.py --only ... --no-build`` on the same binary, one job each. The run had not finished when these figures were written, so the figures below still come from the earlier tree. Every row that had finished by then passed.
+
+On that earlier tree ``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -1132,7 +1136,9 @@ The table gives each cover point as read from the same database.
      - 4 of 4
      - none
 
-The bins that are not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons. ``make cover-points`` was last run before ``queue_full`` and ``quadbox_roles`` joined ``dv/coverage/cover_tests.txt``, on 27 tests that all passed in the simulator. It has not been run on the current list.
+The bins that are not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
+
+``make cover-points NPROC=1`` ran the 29 tests of ``dv/coverage/cover_tests.txt`` in the simulator on commit 806924a, and all 29 passed. It found the same 101 of 109 bins hit as the table above, bin for bin, and the other eight are the listed ones, so the target passes. The run took 1,894 s of wall time on one job slot, beside other runs on a machine with a load of about 35 on eight cores.
 
 Both simulators
   ``make test-unit-verilator`` builds every unit testbench in Verilator with ``VERILATOR_FLAGS`` of the Makefile, runs it and fails on a failed check, a failed assertion or a build that fails (``ONLY`` picks testbenches, ``VERILATOR_SEED`` sets ``+verilator+seed``). All 18 unit testbenches pass in it and in the simulator (``make test-unit``). From empty build folders it took 14 minutes with two jobs (``NPROC=2``) on a machine with a load of about 25 on eight cores, nearly all of it in the builds, and it is not part of ``make ci``. The two simulators draw different random values from one seed, so only the verdicts compare, not the figures. Six testbenches had passed in one simulator only, at the default seed or another, and each cause lay in a testbench or a checker, not in the RTL:
@@ -1187,7 +1193,7 @@ Protocol models
      - 8.5 s
      - fails on "request waited too long"
 
-These figures come from ``make model NPROC=1`` on one thread, on a machine with a load of about 35 on eight cores. The models do not read the RTL, and the model files are those of the measured commit.
+These figures come from ``make model NPROC=1`` on one thread, on a machine with a load of about 35 on eight cores. The models do not read the RTL, and their files are the same on commit 806924a.
 
 Formal proofs
 -------------
