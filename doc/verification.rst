@@ -1027,7 +1027,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-The full list has not been measured on commit 806924a. ``make coverage NPROC=2`` was started on it after the freeze, with the Verilator build of the top-level testbench taking 856 s, and its long commit sweeps took about 20 minutes each on the loaded machine. To finish sooner, the 56 shortest single-switch rows ran beside it in two more runs of ``dv/coverage/run_coverage.py --only ... --no-build`` on the same binary, one job each. The run had not finished when these figures were written, so the figures below still come from the earlier tree. Every row that had finished by then passed.
+The full list has not been measured on commit 806924a. ``make coverage NPROC=2`` was started on it after the freeze, with the Verilator build of the top-level testbench taking 856 s, and its long commit sweeps took about 20 minutes each on the loaded machine. To finish sooner, the 56 shortest single-switch rows ran beside it in two more runs of ``dv/coverage/run_coverage.py --only ... --no-build`` on the same binary, and nine unit testbenches in a third, one job each. The run had not finished when these figures were written, so the figures below still come from the earlier tree. By then 54 of the 84 rows had finished in Verilator, all of them single-switch tests and all passing, and no unit testbench had finished.
 
 On that earlier tree ``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
 
