@@ -6,6 +6,9 @@ SIM_CACHE ?= $(BUILD)/sim-cache
 # sim_run: file-list arguments, top module, plusargs
 SIM_RUN = poppy sim --cache $(SIM_CACHE) --timescale 1ns/1ps
 
+# The option that seeds the simulator's own random generator, followed by the seed
+SIM_SEED = --seed
+
 # Synthesis lint of the shipped build: latches, loops, undriven and multiply
 # driven nets are refused.
 ELAB_RUN = gatesyn lint --rules chip --no-latches
