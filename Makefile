@@ -14,7 +14,7 @@ CHK_F := rtl/rsp_chk.f
 LINT_CFG := rtl/rsp_lint.vlt
 VERILATOR_FLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique
 
-export SIM_RUN BUILD NPROC VERILATOR_FLAGS
+export SIM_RUN SIM_SEED BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci ci-long lint lint-verilator lint-slang regs regs-check hash hash-check test test-full test-unit test-top test-only \
 	test-unit-verilator test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
@@ -244,7 +244,7 @@ netlist-test: $(LAYOUT_NETLIST)
 	mkdir -p $(BUILD)/netlist
 	grep -v -e 'rsp_cov_' -e 'rsp_gen_time_check' $(TB_F) > $(BUILD)/netlist/tb.f
 	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) -f $(BUILD)/netlist/tb.f --top tb_top -GNUM_NODES=$(NETLIST_NODES) +test=$(NETLIST_TEST) \
-		+seed=$(NETLIST_SEED) --seed $(NETLIST_SEED) +rundir=$(BUILD)/netlist/$(NETLIST_TEST) \
+		+seed=$(NETLIST_SEED) $(SIM_SEED) $(NETLIST_SEED) +rundir=$(BUILD)/netlist/$(NETLIST_TEST) \
 		| tee $(BUILD)/netlist/$(NETLIST_TEST).log
 	grep -q "TEST $(NETLIST_TEST) PASSED" $(BUILD)/netlist/$(NETLIST_TEST).log
 	! grep -q "TEST $(NETLIST_TEST) FAILED" $(BUILD)/netlist/$(NETLIST_TEST).log

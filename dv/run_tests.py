@@ -88,13 +88,16 @@ def verilator_unit_jobs(root, build, seed):
 
 def top_jobs(sim, rows):
     build = os.environ.get("BUILD", "build")
+    sim_seed = shlex.split(os.environ.get("SIM_SEED", ""))
+    if not sim_seed:
+        sys.exit("run_tests: SIM_SEED is not set; run through make")
     jobs = []
     for row in rows:
         test, seed = row[0], (row[1] if len(row) > 1 else "1")
         params = [f"-G{word}" for word in row[2:] if "=" in word and not word.startswith("+")]
         plusargs = [word for word in row[2:] if word.startswith("+")]
         argv = sim + ["-f", TOP_F, "-f", CHK_F, "-f", TB_F, "--top", "tb_top", *params,
-                      f"+test={test}", f"+seed={seed}", "--seed", seed, *plusargs,
+                      f"+test={test}", f"+seed={seed}", *sim_seed, seed, *plusargs,
                       f"+rundir={build}/runs/{test}@{seed}"]
         jobs.append(Job(f"{test}@{seed}", argv, "top"))
     return jobs
