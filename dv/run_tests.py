@@ -247,34 +247,49 @@ def start_all(jobs, slots, root, build, limits, results):
         threading.Thread(target=work, args=(job,), daemon=True).start()
 
 
-# MEASURE reconfig_load pair0 min=A mean=B max=C pair1 min=D mean=E max=F all_mean=G time_us=H ...
+# MEASURE reconfig_load pair0 min=A mean=B max=C ... link min=D mean=E max=F ... redbox_us=G ...
+# A bare word names the min, mean and max after it.
 def parse_load(line):
     load = {}
     prefix = ""
     for word in line.split()[2:]:
         key, _, value = word.partition("=")
         if not value:
-            prefix = key + "_"
+            prefix = key + " "
         else:
             load[(prefix if key in ("min", "mean", "max") else "") + key] = float(value)
     return load
 
 
-# Lowest and highest over the runs, means weighted by each run's time with traffic
+# Lowest and highest over the runs, times summed, and means weighted by each run's time with
+# traffic. An interlink's share over its RedBox time is weighted by that time instead.
 def load_summary(loads):
-    time_us = sum(load["time_us"] for load in loads)
+    def weight(key):
+        return key.replace("redbox", "redbox_us", 1) if key.startswith("redbox") else "time_us"
+
     words = [f"runs={len(loads)}"]
-    for pair in ("pair0", "pair1"):
-        words.append(f"{pair} min={min(load[pair + '_min'] for load in loads):.3f}")
-        mean = sum(load[pair + "_mean"] * load["time_us"] for load in loads) / time_us
-        words.append(f"mean={mean:.3f}")
-        words.append(f"max={max(load[pair + '_max'] for load in loads):.3f}")
-    mean = sum(load["all_mean"] * load["time_us"] for load in loads) / time_us
-    words.append(f"all_mean={mean:.3f} time_us={time_us:.1f}")
-    for key in ("offered_pair0", "offered_pair1"):
-        if all(key in load for load in loads):
-            mean = sum(load[key] * load["time_us"] for load in loads) / time_us
-            words.append(f"{key}={mean:.3f}")
+    group = ""
+    for key in loads[0]:
+        if not all(key in load for load in loads):
+            continue
+        head, _, key_word = key.rpartition(" ")
+        if head and head != group:
+            words.append(head)
+        group = head
+        tail = key_word.rpartition("_")[2]
+        values = [load[key] for load in loads]
+        if tail == "min":
+            value = min(values)
+        elif tail == "max":
+            value = max(values)
+        elif key == "time_us" or key.startswith("redbox_us"):
+            value = sum(values)
+        else:
+            total = sum(load[weight(key)] for load in loads)
+            value = (sum(load[key] * load[weight(key)] for load in loads) / total
+                     if total > 0 else 0.0)
+        decimals = 1 if key == "time_us" or key.startswith("redbox_us") else 3
+        words.append(f"{key_word}={value:.{decimals}f}")
     return " ".join(words)
 
 
