@@ -438,7 +438,28 @@ task automatic rc_traffic(int node, int pair);
 endtask
 
 // RESULTS
-task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS][3]);
+// Time within [from, to) that pair 0 of a node was recorded as a RedBox
+function automatic realtime rc_redbox_time(int node, realtime from, realtime to);
+  realtime total = 0.0;
+  int count = rc_model.cfg_from[node][0].size();
+  for (int i = 0; i < count; i++) begin
+    realtime start = rc_model.cfg_from[node][0][i];
+    realtime stop = (i + 1 < count) ? rc_model.cfg_from[node][0][i+1] : to;
+    if (start < from) start = from;
+    if (stop > to) stop = to;
+    if (stop > start && rsp_model_pkg::rsp_model_reconfig::is_redbox(
+            rc_model.cfg_list[node][0][i].mode
+        ))
+      total += stop - start;
+  end
+  return total;
+endfunction
+
+// Busy share of each directed ring link and interlink, from the transmit monitors. An interlink
+// is also measured over the time its pair was a RedBox, as it carries nothing otherwise.
+task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS][3],
+                          output real link[4][NUM_PAIRS], output real redbox_busy[4],
+                          output realtime redbox_time[4]);
   for (int pair = 0; pair < NUM_PAIRS; pair++) load[pair] = '{1.0, 0.0, 0.0};
   for (int node = 0; node < 4; node++) begin
     rsp_axis_sink sink = rsp_tb_env::host_rx(node);
@@ -447,25 +468,34 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
       if (id >= 0)
         rc_model.seen_host(id, node, sink.packets[i].status[51:49], sink.packets[i].last_time);
     end
+    redbox_busy[node] = 0.0;
+    redbox_time[node] = rc_redbox_time(node, from, to);
     for (int port = 0; port < NUM_GMII; port++) begin
       rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
       real busy = 0.0;
+      real share;
       foreach (phy.received[i]) begin
         rsp_frame frame = phy.received[i];
         int id = rc_frame_id(frame.data);
-        if (frame.sfd_time >= from && frame.sfd_time < to) busy += 8.0 * (frame.data.size() + 24);
+        if (frame.sfd_time >= from && frame.sfd_time < to) begin
+          busy += 8.0 * (frame.data.size() + 24);
+          if (port == 4 && rsp_model_pkg::rsp_model_reconfig::is_redbox(
+                  rc_model.cfg_at(node, 0, frame.sfd_time).mode
+              ))
+            redbox_busy[node] += 8.0 * (frame.data.size() + 24);
+        end
         if (id < 0) continue;
         if (frame.fcs_ok && frame.sfd_seen && !frame.er_seen)
           rc_model.seen_wire(id, node, port, frame.sfd_time);
         else rc_model.seen_errored++;
       end
+      share = busy / ((to - from) / 1ns);
       if (port < 4) begin
-        int  pair = port / 2;
-        real share = busy / ((to - from) / 1ns);
+        int pair = port / 2;
         if (share < load[pair][0]) load[pair][0] = share;
         load[pair][1] += share / 8.0;
         if (share > load[pair][2]) load[pair][2] = share;
-      end
+      end else link[node][port-4] = share;
     end
   end
 endtask
@@ -505,6 +535,16 @@ task automatic rc_run(int changes);
   realtime traffic_from;
   realtime traffic_to;
   real load[NUM_PAIRS][3];
+  real link[4][NUM_PAIRS];
+  real redbox_busy[4];
+  realtime redbox_time[4];
+  real link_low = 1.0;
+  real link_high = 0.0;
+  real link_idle = 0.0;
+  real redbox_busy_all = 0.0;
+  realtime redbox_time_all = 0.0;
+  string link_words = "";
+  string redbox_words = "";
   longint drops;
   longint flushed;
   string kinds = "";
@@ -579,7 +619,7 @@ task automatic rc_run(int changes);
   traffic_to = $realtime;
   ring_drain();
 
-  rc_collect(traffic_from, traffic_to, load);
+  rc_collect(traffic_from, traffic_to, load, link, redbox_busy, redbox_time);
   rc_model.check();
   rc_drops(drops, flushed);
   foreach (rc_model.failures[i]) rsp_tb_log::error(rc_model.failures[i]);
@@ -590,12 +630,36 @@ task automatic rc_run(int changes);
       rc_done, rc_model.frames.size(), rc_model.frames_checked, rc_model.checked, rc_model.lost,
       rc_model.duplicated, rc_model.stray, rc_model.loose, rc_model.touched_twice, rc_mid_frame,
       drops, flushed);
+
+  // Interlinks of pair 0 over the whole time with traffic and over their RedBox time. The
+  // interlinks of pair 1 are never in a RedBox mode, so only their highest share is printed.
+  for (int node = 0; node < 4; node++) begin
+    if (link[node][0] < link_low) link_low = link[node][0];
+    if (link[node][0] > link_high) link_high = link[node][0];
+    if (link[node][1] > link_idle) link_idle = link[node][1];
+    link_words = {link_words, $sformatf(" link_n%0d=%0.3f", node, link[node][0])};
+    redbox_words = {
+      redbox_words,
+      $sformatf(
+          " redbox_n%0d=%0.3f redbox_us_n%0d=%0.1f",
+          node,
+          redbox_time[node] > 0.0 ? redbox_busy[node] / (redbox_time[node] / 1ns) : 0.0,
+          node,
+          redbox_time[node] / 1us
+      )
+    };
+    redbox_busy_all += redbox_busy[node];
+    redbox_time_all += redbox_time[node];
+  end
   $display(
-      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f all_mean=%0.3f time_us=%0.1f offered_pair0=%0.3f offered_pair1=%0.3f",
+      "MEASURE reconfig_load pair0 min=%0.3f mean=%0.3f max=%0.3f pair1 min=%0.3f mean=%0.3f max=%0.3f all_mean=%0.3f time_us=%0.1f offered_pair0=%0.3f offered_pair1=%0.3f link min=%0.3f mean=%0.3f max=%0.3f%s link_pair1_max=%0.3f redbox=%0.3f redbox_us=%0.1f%s",
       load[0][0], load[0][1], load[0][2], load[1][0], load[1][1], load[1][2],
       (load[0][1] + load[1][1]) / 2.0, (traffic_to - traffic_from) / 1us,
       rc_offered[0] / (4 * (traffic_to - traffic_from)),
-      rc_offered[1] / (4 * (traffic_to - traffic_from)));
+      rc_offered[1] / (4 * (traffic_to - traffic_from)), link_low,
+      (link[0][0] + link[1][0] + link[2][0] + link[3][0]) / 4.0, link_high, link_words, link_idle,
+      redbox_time_all > 0.0 ? redbox_busy_all / (redbox_time_all / 1ns) : 0.0,
+      redbox_time_all / 1us, redbox_words);
 
   // A run cut short by +reconfig_stop_us reports the changes it ran.
   rsp_tb_env::check(rc_done == rc_target || stop_us > 0, $sformatf(
