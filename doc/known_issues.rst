@@ -75,9 +75,9 @@ Weaknesses
    * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
      - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model does not follow, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
    * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
-     - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). No part of the testbench draws from anything but the seed, but ``ring_drain`` and the host source's ``wait_idle`` can meet a clock edge in one time step, whose order the language leaves open. The cause is not known.
-   * - Every GMII port has its own ``CLOCK_ID``, but the best-master unit, the generator and the servo use that of port 0 only, so a different value on another port changes only that port's peer delay frames.
-     - The identity is committed with each port's set like the node address. IEEE 1588 gives one clock one identity, so software must write the same value to every GMII port.
+     - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). The testbench had places where a process read a count, or waited for a clock edge, in the same time step as the process that changed it or the clock, in an order the language leaves open: ``ring_drain``, ``wait_quiet``, the waits of the PHY models, host ports and PTP peer, the first edge of a host frame, the first falling edge of an APB transfer and the probe's ``host_send``. They now read the counts as they stood before the time step and take the first edge after it. With that change two clones of the testbench ran ``quadbox_commit`` seed 1 with identical stimulus logs and pcap files, and both passed. Both clones ran on one build of the simulator, whose order was fixed before the change too, so the comparison cannot show which of those places, if any, caused the earlier run, and its cause is still not known. Tests that wait for a clock edge of their own right after a delay were not changed.
+   * - The step of the first acquisition adds the PTP time that passed between the Sync's receipt and the step, so a slew running then (only possible with ``STEP`` clear at the first Sync, or a software slew before acquisition) moves the stepped time by what the slew added in that span.
+     - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
      - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.

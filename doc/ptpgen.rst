@@ -34,12 +34,12 @@ Two timers count core cycles down, one for Sync (``GEN_SYNC_PERIOD``) and one fo
 
 A Sync that is due goes before an Announce that is due. A message that becomes due while the previous one of its kind is still being sent is counted as late in ``GEN_LATE`` and skipped, so a stalled mux never builds a queue of stale messages.
 
-In two-step mode each Sync copy is followed at once by the Follow_Up of the same group, before the Sync of the next group starts: Sync to pair 0, Follow_Up to pair 0, Sync to pair 1, and so on. A two-step Sync counts as being sent until its last Follow_Up has been taken, so a Sync that becomes due before that is late. The mode is taken when a Sync starts and holds for all its copies, so a write of ``TWO_STEP`` applies from the next Sync. The groups are also taken when a message starts, so every group that got a two-step Sync gets its Follow_Up.
+In two-step mode each Sync copy is followed at once by the Follow_Up of the same group, before the Sync of the next group starts: Sync to pair 0, Follow_Up to pair 0, Sync to pair 1, and so on. A two-step Sync counts as being sent until its last Follow_Up has been taken, so a Sync that becomes due before that is late. The mode is taken when a Sync starts and holds for all its copies, so a write of ``TWO_STEP`` applies from the next Sync. The groups are also taken when a message starts, so every group that got a two-step Sync gets its Follow_Up. So is the clock identity, so a Sync and its Follow_Ups always carry the same sourcePortIdentity, and a new identity applies from the next message.
 
 Frames
 ------
 
-Every frame is an untagged Ethernet frame with destination ``GEN_DST_MAC``, source ``GEN_SRC_MAC`` and EtherType 0x88F7, followed by the PTP message. The common header carries transportSpecific from ``GEN_CTRL``, versionPTP 2, the messageLength, ``GEN_DOMAIN``, a zero correctionField, the node's clock identity (``clock_id``, from ``CLOCK_ID`` of port 0) with the group's portNumber, the sequenceId, the controlField (0 for Sync, 2 for Follow_Up, 5 for Announce) and the logMessageInterval from ``GEN_CTRL`` (that of Sync for a Follow_Up). The flagField of a one-step Sync is zero. A two-step Sync has only twoStep set (0x0200, byte 20 of the frame is 0x02). The flagField of a Follow_Up is zero, and that of an Announce is ``GEN_ANNOUNCE_FLAGS``. A Follow_Up has the sequenceId of its Sync.
+Every frame is an untagged Ethernet frame with destination ``GEN_DST_MAC``, source ``GEN_SRC_MAC`` and EtherType 0x88F7, followed by the PTP message. The common header carries transportSpecific from ``GEN_CTRL``, versionPTP 2, the messageLength, ``GEN_DOMAIN``, a zero correctionField, the node's clock identity (``clock_id``, taken when the message starts) with the group's portNumber, the sequenceId, the controlField (0 for Sync, 2 for Follow_Up, 5 for Announce) and the logMessageInterval from ``GEN_CTRL`` (that of Sync for a Follow_Up). The flagField of a one-step Sync is zero. A two-step Sync has only twoStep set (0x0200, byte 20 of the frame is 0x02). The flagField of a Follow_Up is zero, and that of an Announce is ``GEN_ANNOUNCE_FLAGS``. A Follow_Up has the sequenceId of its Sync.
 
 .. list-table::
    :header-rows: 1
@@ -82,7 +82,7 @@ Each period timer counts down in two 16-bit halves. The upper half is kept only 
 Verification
 ------------
 
-The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressure, follows the port states through every group combination, and checks every frame byte by byte against a frame it builds from the layout above, the destination, the sequenceIds, the order of Sync and Announce, the origin against the time it saw in the cycle of the first word, the skipped late messages, and that nothing is sent when no port is MASTER. The group combinations alternate between one-step and two-step. In two-step mode it checks that every Sync has only twoStep set in its flagField, that the next frame is its Follow_Up with the same group and sequenceId and the Sync's origin, that all copies of one Sync have the same mode, and that no Follow_Up comes without its Sync. It also stalls the mux in two-step mode and runs a Sync period of 60 cycles, which must give no late Sync in one-step mode and about every second one late in two-step mode, and compares the ``sync_sent`` and ``follow_up_sent`` events with the frames taken. ``rsp_ptpgen_chk`` asserts that a Follow_Up starts only right after a Sync to the same destination.
+The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressure, follows the port states through every group combination, and checks every frame byte by byte against a frame it builds from the layout above, the destination, the sequenceIds, the order of Sync and Announce, the origin against the time it saw in the cycle of the first word, the skipped late messages, and that nothing is sent when no port is MASTER. The group combinations alternate between one-step and two-step. In two-step mode it checks that every Sync has only twoStep set in its flagField, that the next frame is its Follow_Up with the same group and sequenceId and the Sync's origin, that all copies of one Sync have the same mode, and that no Follow_Up comes without its Sync. It also stalls the mux in two-step mode and runs a Sync period of 60 cycles, which must give no late Sync in one-step mode and about every second one late in two-step mode, and compares the ``sync_sent`` and ``follow_up_sent`` events with the frames taken. Last, ``clock_id`` changes 30 times, each 1 to 60 cycles after a frame starts, with all groups MASTER in two-step mode. Every copy of a Sync or Announce and every Follow_Up of a Sync must carry one identity, the last Sync must carry the current one, and at least three Follow_Ups must be taken after the identity of their Sync changed (94 in the simulator and 98 in Verilator in the runs of this tree). ``rsp_ptpgen_chk`` asserts that a Follow_Up starts only right after a Sync to the same destination.
 
 .. list-table::
    :header-rows: 1
@@ -96,4 +96,4 @@ The unit testbench in ``dv/unit/ptpgen`` takes the stream with random backpressu
    * - ``gen_two_step_slave``
      - a ring of four on both pairs with peer delay, node 0 a two-step grandmaster with its time set 1,000 s ahead. The other three nodes step once, lose no Follow_Up, combine the copies of both ring ports and hold their PTP time within 10 ns of node 0's (-1.00 ns on every node in ``make test``)
 
-Planted faults on copies of the tree were caught: a wrong origin in the Follow_Up (both top-level tests and the unit testbench), a twoStep flag in the wrong byte, a wrong controlField, a missing ``follow_up_sent`` event, the Follow_Ups sent after all Syncs instead of after each, a forwarding rule that does not mark a two-step generator Sync for the rewriter (``gen_two_step_smoke``, 72 errors) and one that rewrites the Follow_Up too (144 errors).
+Planted faults on copies of the tree were caught: a wrong origin in the Follow_Up (both top-level tests and the unit testbench), a twoStep flag in the wrong byte, a wrong controlField, a missing ``follow_up_sent`` event, the Follow_Ups sent after all Syncs instead of after each, a forwarding rule that does not mark a two-step generator Sync for the rewriter (``gen_two_step_smoke``, 72 errors) and one that rewrites the Follow_Up too (144 errors). The generator of the previous revision, which read ``clock_id`` at every frame instead of at the start of a message, fails the identity phase of the unit testbench with 47 failed checks.
