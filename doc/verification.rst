@@ -24,6 +24,8 @@ The top module is ``tb_top``, built from the file list ``dv/tb/tb.f``. It instan
 
 A failed check reports with ``$error`` and is counted. At its end a test prints ``TEST NAME PASSED`` or ``TEST NAME FAILED`` and, when it failed, ends with ``$fatal``. A watchdog on the core clock of node 0 fails every test that runs past its cycle budget. A bound assertion of the design that fails makes the simulator exit with an error even when the test's own checks pass, and the test then counts as failed.
 
+The testbench also binds a generator time check (``rsp_gen_time_check``) into the host adapter of every switch. The host design note gives a generator frame the time at which the local mux took its first word, unless the generator hands over a receive time of its own, and only peer delay does (for a Pdelay_Resp). The check notes both counters of the time base in the cycle in which the mux takes the first word of an Announce, Sync, Follow_Up or supervision frame, and it fails the test when the frame reaches the host classifier with another receive time. It prints the number of frames it checked at the end of every run.
+
 The testbench runs in the simulator and in Verilator (``--binary --timing --assert``). Verilator stops at the first ``$error`` unless the run gets ``+verilator+error+limit+N``, so in Verilator the verdict line is printed at the first failure.
 
 Models and their use
@@ -96,7 +98,7 @@ Stimulus determinism
   Some tests still wait for a clock edge of their own right after a delay (for example the receive-clock waits of the commit sweep tests), which meets the same open order when the delay ends on that edge. They were not changed.
 
 Adding tests
-  A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds.
+  A test is a task in a file under ``dv/tb/tests/``. ``dv/tb/tests/rsp_tests.svh`` includes those files and lists every test with its cycle budget. CI runs the tests listed in ``dv/tests/cases/top_tests.txt`` with their seeds and plusargs. A test that would take minutes gets a count plusarg for a shorter CI form, and its full form goes into ``dv/tests/cases/top_full.txt`` (section Continuous integration).
 
 Stimulus determinism runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1035,7 +1037,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. With the CI forms of its two commit sweeps (``+stride=4``), ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` passed all 42 runs again and reached exactly the same figures. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -1158,7 +1160,7 @@ Both simulators
   Of the top-level tests, all 66 of ``dv/coverage/cov_tests.txt`` passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
 
 In CI
-  The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs by ``python3 dv/coverage/run_coverage.py --report-only --list dv/coverage/cov_ci.txt``, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
+  The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
 
 Formal proofs
 -------------
@@ -1338,12 +1340,14 @@ The first runs of the other harnesses failed on environments that the specificat
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row.
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line RTL faults drawn with ``shuf`` across the units, half of them in control logic, each with its old text, its new text and the test that should catch it. The faults live only in the table and in the copies that the runner makes, not in the product. ``make mutants`` applies each row whose unit is listed in ``dv/mutants/enabled.txt`` to a copy of the tree under the build folder, checks that the copy elaborates (slang on the shipped build with the checkers), and runs the row's test there, or the later test named for the row. A row counts when its test fails on the copy, and a failure of the testbench's cycle watchdog counts. A copy that does not elaborate and a test that runs out of wall time are not kills. A row that no test can catch, because the fault changes no output, is instead proved equivalent to the original RTL with eqy, and the run then calls the prover in place of the test. A proof that fails or is undecided fails the row. At most two surviving rows may be waived, each with its reason in ``dv/mutants/waivers.txt``.
+
+The table is committed before a row runs. A row leaves it only when its line is gone or the copy does not build, and later draws only add rows. ``make mutants-relocate`` follows a row whose line moved.
 
 Runs
 ~~~~
 
-The tests and the proofs of the rows share one pool of ``NPROC`` jobs. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 7,200 s, and a row that runs out of time fails.
+The tests and the proofs of the rows share one pool of ``NPROC`` jobs, and each row runs in a worker process of its own, so that the report gives its CPU seconds beside its wall time. A proof takes one job and runs eqy with one job inside it. The rows start longest first, in the order of their times in the last run (``mutants/times.tsv`` in the build folder). Without an earlier run the proofs go first, then the top-level tests by switch count, then the unit tests. A test run has 600 s and a proof 7,200 s, and a row that runs out of time fails.
 
 ``ONLY`` picks rows by number or by unit, whether enabled or not::
 
@@ -1369,6 +1373,12 @@ A row keeps the test that the draw gave it, and the table is never edited by han
      - ``host_ring_host``
      - ``reset_rx``
      - The drawn test resets neither side of a MAC's FIFO while the other runs. Each receive reset of ``reset_rx`` comes under traffic and flushes the read side of port 0's receive FIFO.
+   * - 63
+     - ``host_ring_host``
+     - ``sup_smoke``
+     - The drawn test sends no supervision frame. ``sup_smoke`` does, and the generator time check (section Testbench) fails when a supervision frame reaches the host classifier with a receive time other than the time at which the mux took its first word.
+
+Row 63 changes no output of the switch. Its fault gives supervision frames a receive time of zero, which only the transparent clock (for PTP event frames) and the host (for frames delivered to it) would read, and a node's own supervision frames are neither. The test catches it at the host adapter's output, whose receive time the host design note specifies.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1377,11 +1387,12 @@ The proofs are in ``dv/mutants/equiv/``. The prover applies the row to a copy of
 
    python3 dv/mutants/equiv/prove_equiv.py 56
 
-Each proof uses one of three strategies:
+The proofs use these strategies:
 
 - The classifier parser holds no state, so its partitions are merged into one and proved with the ``sat`` strategy.
-- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers and prove each with the ``sby`` strategy at depth 2. Their partitions are merged net by net, so that the bits of one vector are proved together. The prover reads the matched nets from a first eqy run that only sets up the partitions. One partition per bit gave the proxy table 3,186 partitions, of which 908 took about 20 minutes with two jobs, and the counter block 1,160.
+- The counter block and the proxy table keep the partitions that eqy cuts at their matched registers, merged net by net so that the bits of one vector are proved together. Each partition is tried first with the ``sat`` strategy (induction at depth 2 in one Yosys process) and then, if that gives no answer, with ``sby`` at depth 2. ``sat`` proves every partition of both. The proxy table has 676 partitions and the counter block 288, and one ``sby`` run per partition took 20 to 40 minutes for the proxy table.
 - The buffer reader is proved in one merged partition with ``abc pdr``, from a reset on the first edge that its shell (``eq_bufmgr_rd.sv``) applies. The nets of the writer chase differ between the two designs and are left out of the matching, so only the outputs and the other matched nets are compared.
+- The tagger is proved in its shell ``eq_tagger.sv``, which also resets it on the first edge, with every flop of both designs starting at zero because the frame plan has no reset. The VLAN LSDU size register itself differs, so it is left out of the matching together with the frame plan, the tag and trailer bounds and the output word count. These then stay inside the partition of the output lanes, where ``abc pdr`` (without X modelling) finds that no tag or trailer byte leaves while the size differs. The other 75 partitions are proved by ``sat``.
 
 .. list-table::
    :header-rows: 1
@@ -1390,6 +1401,10 @@ Each proof uses one of three strategies:
      - Unit
      - Fault
      - Why no output can change
+   * - 42
+     - tagger
+     - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
+     - that length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and whose trailer range is empty, so the VLAN LSDU size of such a frame is never sent
    * - 44
      - proxy
      - the ``queue_lost`` loop runs to ``LearnDepth``
@@ -1407,72 +1422,76 @@ Each proof uses one of three strategies:
      - the read select loop runs to ``NUM_COUNTERS``
      - the extra pass tests ``slot_hit`` one past its last counter, which does not exist, so it never selects
 
-To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different. Row 50 failed in its first cycle, before any reset, while ``writer_active`` and ``chase`` were still matched, because the two designs may differ there before the reader is reset.
+To see that a proof can fail, row 56 was also run with the loop bound cut to 7, and eqy reported the designs different. Row 50 failed in its first cycle, before any reset, while ``writer_active`` and ``chase`` were still matched, because the two designs may differ there before the reader is reset. Row 42's setup was run with a fault that does reach the wire planted in place of the row (the VLAN LSDU size of a frame that gets a tag less 17 instead of 18), and ``sat`` found the output lanes different within seconds.
 
 Results
 ~~~~~~~
 
-The last full ``make mutants NPROC=2`` ran 50 rows in 2,855 s (47.6 minutes) on a shared machine with a load average near 40 on eight cores, and another proof ran beside it. It killed or proved 48 rows, and the two waived rows survived as expected. The rows of the tagger, the proxy table, the shared wrappers and the top level were not in it, because the proxy table was enabled only after its proof passed and the others are not enabled. The proofs took:
+The last full ``make mutants NPROC=3`` ran all 59 enabled rows, among them rows 2 and 9, which are back at their current lines, the tagger's rows and row 63. It killed 52 rows, proved 5 equivalent and found only the two waived rows surviving. It took 1,288 s of wall time on a machine that other jobs kept at a load average of 30 to 50 on eight cores, and the rows used 1,769 CPU seconds. That is under 600 s of work for each of the three slots, and the longest row took 390 CPU seconds, so the step should fit in about ten minutes when each of its slots has a core to itself. We have not measured it on a quiet machine. On the loaded one most rows took two to three times their CPU time.
 
 .. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Count
+     - Wall time
+     - CPU time
+   * - equivalence proofs (rows 42, 44, 50, 56, 58)
+     - 5
+     - 2,711 s
+     - 1,089 s
+   * - tests
+     - 54
+     - 1,109 s
+     - 681 s
+   * - all
+     - 59
+     - 1,288 s on three slots
+     - 1,769 s
+
+.. list-table:: Proofs in that run
    :header-rows: 1
 
    * - Row
      - Partitions
-     - Time with one job
-     - Run
+     - Wall time
+     - CPU time
+     - Before
+   * - 42
+     - 76 (PDR on 5 of them)
+     - 906 s
+     - 357 s
+     - no proof
    * - 44
-     - 676
-     - 2,371 s
-     - ``prove_equiv.py 44`` alone, beside ``make mutants``
-   * - 44
-     - 676
-     - 1,305 s
-     - ``make mutants ONLY=proxy NPROC=2``, with row 43 killed in 24 s
+     - 676 (all by ``sat``)
+     - 963 s
+     - 390 s
+     - 1,305 to 2,371 s with ``sby`` on each partition
    * - 50
      - 1
-     - 456 s
-     - ``make mutants``
-   * - 50
-     - 1
-     - 259 s
-     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, with row 49 killed in 33 s
+     - 581 s
+     - 230 s
+     - 259 to 456 s
    * - 56
      - 1
+     - 9 s
+     - 4 s
      - 10 s
-     - ``make mutants``
    * - 58
-     - 1,160
-     - 2,493 s
-     - ``make mutants``, one partition per bit
-   * - 58
-     - 288
-     - 772 s
-     - ``prove_equiv.py 58`` alone, merged net by net
-   * - 58
-     - 288
-     - 451 s
-     - ``make mutants ONLY="bufmgr_rd 58" NPROC=2``, merged net by net
+     - 288 (all by ``sat``)
+     - 252 s
+     - 108 s
+     - 451 to 772 s with ``sby`` on each partition
 
-Row 58 set the length of that run, because the other rows shared the second job while it ran. Its proof is now merged net by net, which took it from 2,493 s to 451 to 772 s, but no full run has been made since. Row 44 is now the longest row. The run stays above the half hour that CI aims at.
+Three changes brought the step down from the 1,486 s it took in CI beside the tests, while it now runs five more rows and one more proof:
 
-The last draw added rows for the shared wrappers of ``rtl/common`` and for the top level. Row 62 is killed by ``host_ring_host`` and row 61 by ``reset_rx``, so ``common`` is enabled. ``make mutants ONLY="common top" NPROC=3`` killed rows 61 and 62 in 83 s and 84 s, and row 63 survived ``host_ring_host`` in 79 s. With the fault, the read side of port 0's receive FIFO keeps its pointers through the flush. Port 0 then counted one good frame where 16 were expected, the host got 16 of 32 frames, port 1 forwarded none whole, and the MAC checker's bound on the receive timestamp failed. ``reset_rx`` passed in the simulator on the original RTL (``make test-only ONLY=reset_rx``). These rows survive and keep their parts off the enabled list:
+- The copy of each row is checked with slang, which elaborates the top in under a second, in place of Verilator's lint, which took 12 CPU seconds a row.
+- Each partition of the proxy table and the counter block is tried with ``sat`` before ``sby``, and ``sat`` proves them all.
+- The nets are merged with one pattern rule in a single eqy run, where the prover used to run eqy twice to list them, and each run read the 255,279-cell proxy table.
 
-.. list-table::
-   :header-rows: 1
+The median test row takes 4 CPU seconds, and row 17 is the longest at 89 s. A row's copy keeps only its test logs after the row, because each simulator cache takes about 300 MB.
 
-   * - Row
-     - Unit
-     - Fault
-     - State
-   * - 42
-     - tagger
-     - ``plan_lsdu_vlan`` of the length less a tag subtracts 18 from the tag size
-     - That length is picked only for ``FMT_TAG_DEL`` and ``FMT_RCT_DEL``, which insert no tag and append no trailer, so the VLAN LSDU size is never sent. No proof has passed. Partition by partition, eqy compares the register ``lsdu_vlan`` itself, which does differ. One merged partition with the tagger's nets unmatched gave ``abc pdr`` no result, and k-induction at depth 4 with the shown LSDU size as a compared output failed its induction step, not traced.
-   * - 63
-     - top
-     - the supervision generator's timestamp is valid (zero) at the host mux
-     - The receive time goes into the frame's metadata word and, for a PTP frame only, into the classifier's PTP record. The transparent clock reads the word for PTP event frames and the host sees it for frames delivered to it, and an own supervision frame is neither, so we expect no test to catch the row. The word crosses the classifier, the buffer and the queues before the transparent clock reads it, so a proof must hold the whole switch, and none has been set up.
+Rows 2 and 9 had been taken out of the table while their lines still existed (the timestamp and tagger rewrites had moved them). They are back with their old numbers and texts, at ``rsp_mac_ts.sv`` line 170 and ``rsp_tagger.sv`` line 290, and ``make mutants ONLY="2 9" NPROC=2`` killed both with their drawn tests (``unit_mac`` in 12 s, ``unit_tagger`` in 50 s). Row 10's line, which set ``last_word`` from ``plan_out_len``, is gone, because the tagger now takes ``last_word`` from ``plan_last_word``, so row 10 stays out.
 
 Supervision tests
 -----------------
@@ -1852,72 +1871,184 @@ Continuous integration
 
 The runner never starts more jobs than it has slots, and no step waits for the tests to end. Note that the equivalence proof of mutant row 58 runs two solver jobs in one of the mutants' slots.
 
+CI forms of long tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+CI runs the longest tests in a shorter form. Such a test takes a frame, round or trial count from a plusarg in its row of ``dv/tests/cases/top_tests.txt`` (``test_count`` in ``dv/tb/tests/rsp_test_util.svh``) and runs its full count without one. The CI form makes the same checks on less stimulus, and a check on the number of frames, cuts or trials counts those of the run. The full forms are the rows of ``dv/tests/cases/top_full.txt``, which ``make test-full`` runs outside CI. Both ``make ci`` and ``make test-full`` must pass before a release. ``make test-only ONLY=NAME LIST=dv/tests/cases/top_full.txt`` runs one full form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI plusargs
+     - CI form, with the full form in parentheses
+   * - ``quadbox_ring``
+     - ``+rounds=4``
+     - 4 rounds of traffic from every host (16)
+   * - ``quadbox_r3``
+     - ``+cuts=1``
+     - one frame cut after 200 bytes (three, cut after 200, 700 and 1,300 bytes)
+   * - ``quadbox_r4``
+     - ``+rounds=3``
+     - 3 rounds before the break and 2 after it is mended (10 and 6), with the 10 rounds across the break kept
+   * - ``quadbox_sync``
+     - ``+syncs=6 +two_step=2 +rounds=1``
+     - 6 one-step and 2 two-step Syncs after one round of traffic (16, 6 and 4 rounds)
+   * - ``quadbox_commit``
+     - ``+rounds=1``
+     - one round before and after the two commits (4), with the 8 rounds across each commit kept
+   * - ``gen_two_step``
+     - ``+measured=8``
+     - 8 Sync intervals measured in each mode (20), with the 30 settling intervals kept
+   * - ``dup_close_copies``
+     - ``+frames=4``
+     - 4 frames, with the copies 0 and 2 ns apart (8 frames, 0 to 6 ns)
+   * - ``commit_every_rx_cycle``, ``commit_rx_other_copy``, ``commit_every_tx_cycle``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``
+     - ``+stride=4``
+     - a commit at every fourth cycle of the span (every cycle), so the switch to the old set is found to within four cycles
+   * - ``step_interlink``
+     - ``+syncs=4``
+     - 4 two-step Syncs on each interlink (10)
+   * - ``prp_pair_model``
+     - ``+frames=20``
+     - 20 frames in the first and last phase and 10 while LAN B is broken (40 and 20)
+   * - ``redbox_prp_pair``
+     - ``+frames=8``
+     - 8 frames from the PRP network and 8 into it (16 each)
+   * - ``redbox_r2_sv``
+     - ``+rounds=4``
+     - 4 Syncs and sampled values (12)
+   * - ``ring_host_traffic``
+     - ``+rounds=8``
+     - 8 rounds of traffic (24)
+   * - ``ring_link_break``
+     - ``+rounds=4``
+     - 4 rounds with the links cut and 3 after (12 and 8)
+   * - ``ring_sync``
+     - ``+syncs=8 +rounds=2``
+     - 8 Syncs after 2 rounds of traffic (24 after 6)
+
+The coverage subset ``dv/coverage/cov_ci.txt`` runs the CI forms of ``commit_rx_other_copy`` and ``commit_every_tx_cycle_256``, and with them reached the same line, branch and cover-point figures as with the full forms (Coverage, section Results). The full coverage list and the cover-point list run the full forms.
+
+These long tests keep their full length in CI:
+
+- ``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``bmc_ring``, ``gen_two_step_slave`` and ``quadbox_gm``, whose span is set by the best-master timeouts and holdoffs and the servo's settling time.
+- ``reconfig_short``, because fewer than 10 changes would drop its check that a commit landed inside a frame.
+- ``redbox_proxy_table``, whose span is the ageing of the proxy node table.
+- ``redbox_san_ring``, whose four rounds each send a different kind of frame.
+- ``pdelay_ring``, which takes no count plusarg yet.
+
 Order
 ~~~~~
 
-The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the servo model start at once, beside the four longest tests (QuadBox tests of six and seven switches), and the proofs start once every test listed as longer has started.
+The runner starts the jobs longest first, by the expected wall time of each in ``dv/tests/test_durations.txt``. A job that is missing from the table is taken as longer than every listed one and starts first, so a new or renamed test is never started last. A job starts once it has all its slots, and no job is started out of turn. With today's table the mutants and the coverage subset start at once, beside the two longest tests (``quadbox_commit`` and ``bmc_redbox_gm``). The proofs start once every test listed as longer has started (at about 1,330 s in the plan), and the servo model near the end.
 
-``dv/tests/make_durations.py`` writes the table from the output of one or more full runs, keeping the longest time seen for each job, and its header says which run it comes from. At its end the runner names every job listed at 60 s or more that took half again as long as the table says. After a full run that changed the test list or the machine, or that named such jobs, we rewrite the table with::
+``dv/tests/make_durations.py`` writes the table from the output of one or more runs, keeping the longest time seen for each job, and its header says which run it comes from. At its end the runner names every job listed at 60 s or more that took half again as long as the table says. After a full run that changed the test list or the machine, or that named such jobs, we rewrite the table with::
 
    python3 dv/tests/make_durations.py ci.log --note "make ci, 8 slots, quiet machine"
+
+``--update`` keeps the table's figures for the jobs that the logs do not time (the steps of a ``make test`` log, for example), and ``--only`` takes some tests of a log. The runner prints each job's processor time beside its wall time. ``--cpu`` takes the processor time instead, for a run on a machine loaded past its cores, where a job's wall time says more about the load than about the job. Note that the simulator's cache holds the runs it has made, so a test repeated with the same stimulus takes a fraction of its first time. A run for the table must start from an empty cache (``SIM_CACHE=DIR`` with a new folder), as CI does on a clean clone.
 
 The same script plans a run from the table (``--plan SLOTS``, with ``--step NAME SLOTS SECONDS`` for each step and ``--only`` for a part of the list), in the runner's order, and prints the expected wall time and the idle slot time.
 
 Failures and limits
 ~~~~~~~~~~~~~~~~~~~
 
-Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. A step runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
+Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. Every job runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
 
-Where the time goes
-~~~~~~~~~~~~~~~~~~~
+Time and plan
+~~~~~~~~~~~~~
 
-The last ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 min 12 s on the developers' machine, with the durations table rewritten from the run before: the runner took 2,086 s, the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s. The first ``.ci/run`` with the steps, which started the steps before every test, took 44 min 8 s. The runner took 2,618 s of it on eight slots, for 128 tests and the four steps: the proofs 264 s, the coverage subset 1,012 s, the mutants 1,486 s (54 rows, with the proof of row 44 alone 1,486 s) and the servo model 3 s. The table below is from the run before the steps, which took 2,964 s (49 minutes) from a clean clone, with the proofs beside ``make test`` and the servo model and the mutants after it. The stage times below come from its log. The lint and servo model figures were measured alone, and the mutant stage is what remains of the total.
+Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
+
+No ``.ci/run`` has been made with the CI forms, so the figures below are a plan from the durations table (``make_durations.py --plan 8``), not a measured run. The table keeps the wall times of the first CI run with the steps for every job whose form did not change. The 19 CI forms were run by ``make test-only NPROC=3`` from an empty simulator cache while other work kept the machine's load at 40 to 80 on eight cores, and the table takes the processor time of each (``--cpu``). All of them passed except ``quadbox_commit`` (see Known issues, section Failing tests).
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Wall time
-     - Jobs at once
-   * - lint and synthesis lint
-     - about 35 s
-     - 1
-   * - proofs, beside the tests
-     - 325 s
-     - 3
-   * - tests (125 jobs, 15,890 job-seconds)
-     - 1,993 s
-     - 8
-   * - servo model
-     - about 16 s
-     - 1
-   * - mutants (48 rows)
-     - about 920 s
-     - up to 8, with the proof of row 58 (about 760 s, two jobs) last
+   * - Job
+     - Table before (s)
+     - CI form (processor s)
+   * - ``quadbox_commit@1``
+     - 672
+     - 643
+   * - ``gen_two_step@1``
+     - 573
+     - 442
+   * - ``quadbox_r3@1``
+     - 519
+     - 421
+   * - ``quadbox_ring@1``
+     - 502
+     - 324
+   * - ``quadbox_r4@1``
+     - 480
+     - 369
+   * - ``quadbox_sync@1``
+     - 433
+     - 271
+   * - ``dup_close_copies@1``
+     - 342
+     - 99
+   * - ``commit_every_rx_cycle@1``
+     - 234
+     - 58
+   * - ``commit_rx_other_copy@1``
+     - 231
+     - 50
+   * - ``step_interlink@1``
+     - 228
+     - 44
+   * - ``prp_pair_model@1``
+     - 222
+     - 102
+   * - ``redbox_r2_sv@1``
+     - 195
+     - 31
+   * - ``redbox_prp_pair@1``
+     - 192
+     - 44
+   * - ``commit_every_tx_cycle@1``
+     - 172
+     - 52
+   * - ``commit_tx_cut_256@1``
+     - 155
+     - 26
+   * - ``ring_host_traffic@1``
+     - 154
+     - 35
+   * - ``ring_link_break@3``
+     - 152
+     - 40
+   * - ``commit_every_tx_cycle_256@1``
+     - 146
+     - 28
+   * - ``ring_sync@1``
+     - 144
+     - 31
 
-Replaying the logged test times in the old order (by switch count) leaves the eight test slots idle for only 57 slot-seconds, because that order already started the seven-switch tests first. The run used 19,017 CPU-seconds of the 23,712 that eight cores give in that time. Since the tests kept eight jobs on the eight cores (eleven while the proofs ran), nearly all of the 4,700 idle core-seconds fall in the serial stages, mostly in the mutant stage, where the proof of row 58 ran on after the simulated rows had ended. The last CI run on record took 3,149 s, with the proofs at 1,165 s beside the tests and three of them past their earlier limits.
+The full forms of ``commit_every_rx_cycle``, ``commit_every_tx_cycle``, ``dup_close_copies``, ``prp_pair_model``, ``redbox_prp_pair``, ``redbox_r2_sv``, ``ring_sync`` and ``step_interlink`` ran after the change and passed (``make test-only LIST=dv/tests/cases/top_full.txt``), taking 1.4 to 4.2 times the processor time of their CI forms. The full forms of ``quadbox_r3`` and ``quadbox_commit`` passed before the change, whose code path without a plusarg is the same, and the other nine full forms were not run after it.
+
+The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in their CI forms, and all tests together now take 9,899 slot-seconds of the table instead of 12,535. The QuadBox tests gained least, because starting and configuring seven switches and draining the network between phases cost the same whatever the frame count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plan on eight slots
+     - Runner
+   * - the table before, with the proofs at 264 s, the servo model at 3 s, the coverage subset at 1,012 s and the mutants at 900 s
+     - 2,389 s
+   * - the table of the CI forms, with the same steps
+     - 2,059 s
+   * - as above, with one more single-switch test of 120 s
+     - 2,074 s
+
+With lint and synthesis lint (about 35 s) before the runner, the plan comes to about 35 minutes. That is above the 25 minutes that would leave room for a loaded machine, and above the half hour. The plan is uncertain both ways:
+
+- ``ring_own_sole@2``, whose form did not change, took 30.5 processor-seconds in the same run against 111 s in the table, and the eight full forms above took 0.4 to 0.8 times their table figures in processor time. So the processor times of the CI forms are likely low against the wall times of the rest of the table, most of all for the tests of one to four switches.
+- The table's figures come from a run whose runner took 2,618 s, while the next ``.ci/run`` took 2,086 s, so the rest of the table is likely high.
+- The coverage subset with the CI forms of two commit sweeps ran in 1,012 s on three cores of the loaded machine, which is also its figure in the table. On the footing of the CI run it should be shorter, because the two sweeps took 8 to 11 minutes each in their full forms and 109 s and 162 s now.
+
+The steps take 6,531 of the 16,430 slot-seconds of the plan. Most of the remaining test time is in tests whose span no frame count sets: the best-master and servo tests (``bmc_redbox_gm``, ``bmc_redbox_gm_prp``, ``quadbox_gm``, ``gen_two_step_slave``, ``bmc_ring``), ``pdelay_ring``, ``reconfig_short`` and the fixed start of the network tests. ``ring_start`` configures and commits one switch after another, about 5.3 µs each, and every ``ring_drain`` waits 20 µs with the network quiet.
 
 The simulator's cache holds the elaborated design of each configuration, which takes a few seconds to make (about 7 CPU-seconds for seven switches) and is shared by every test of that configuration. It also lets a run that repeats an earlier run of the same configuration skip most of its work. On a loaded machine ``ring_own_sole`` (four switches) took 212 CPU-seconds with an empty cache, 214 after a run of itself with another seed and 28 when repeated, and ``init_phase`` took 95 CPU-seconds at first and 12 to 24 when repeated with another ``+rundir``, an extra plusarg, another ``+seed`` or another simulator seed, which left its run unchanged. CI runs each test once, so only the design is shared, and the rest of a test's time is its own simulation. No build is repeated per test that one per configuration would save. The number of simulation threads made no difference on one core (75 and 76 CPU-seconds for the same test), so it is left at the simulator's default, which lets the last long tests use the cores that come free at the end of a run.
-
-Subset run and estimate
-~~~~~~~~~~~~~~~~~~~~~~~
-
-We ran a part of the list with the new runner on two slots, from an empty simulator cache, while other work kept the machine's eight cores at a load of 30 to 64: ``quadbox_sync`` (seven switches), seven single-switch tests, three unit testbenches and the servo model as a step.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Wall time
-   * - whole run, 11 jobs on 2 slots
-     - 1,216 s
-   * - ``quadbox_sync`` (677 s in the table)
-     - 1,216 s
-   * - the other 10 jobs, one after the other on the second slot
-     - about 890 s
-   * - ``commit_rx_other_copy``, the longest of them (156 s in the table)
-     - 780 s
-
-All 11 passed. The runner started the servo model (not in the table) and ``quadbox_sync`` first, then ``commit_rx_other_copy``, and the rest longest first. The planner gives 677 s for this part, bounded by ``quadbox_sync``. The seven-switch test took 1.8 times its listed time on this machine, which shows how far a loaded machine moves the figures.
-
-No full run of the new arrangement has been made, so the figures that follow are estimates by the planner from the table of the 49-minute run. With the proofs at 325 s and the mutants at 920 s in three slots each, the run takes 2,460 s after lint, about 42 minutes in all. With the proofs at 1,165 s, as on the last CI run, and a mutant stage half again as long (1,400 s) on its three slots, it takes 2,960 s, about 50 minutes. The table charges each step all its slots for its whole time, although the mutant stage of the 49-minute run used about two cores on average, so the real figure should lie near the lower end. The tests alone take 15,890 slot-seconds, 33 minutes on eight slots, so the half hour cannot be reached by ordering alone on this machine.
