@@ -1549,7 +1549,7 @@ Every node starts as an HSR node on both pairs with every port enabled and cut-t
 Load
 ~~~~
 
-Each node offers a share of the line time on each pair. The line time of a frame counts its bytes with the HSR tag, the FCS, 8 bytes of preamble and SFD and 12 bytes of gap, and the time to the next frame is drawn between 0.5 and 1.5 times the line time divided by the share. Frames are 40 to 600 bytes long, and one in 20 is 1,000 to 1,500 bytes long. On the networks of two 85 % go to a group address (one in eight of them to the broadcast address) and 15 % to the node address of the other node. On the ring of four half go to a group address and half to the node address of another node of the ring, which is a RedBox whenever the ring has one besides the sender.
+Each node offers a share of the line time on each pair. The line time of a frame counts its bytes with the HSR tag, the FCS, 8 bytes of preamble and SFD and 12 bytes of gap, and the time to the next frame is drawn between 0.5 and 1.5 times the line time divided by the share. Frames are 40 to 600 bytes long, and one in 20 is 1,000 to 1,500 bytes long. 85 % go to a group address (one in eight of them to the broadcast address) and 15 % to the node address of another node of the network.
 
 .. list-table::
    :header-rows: 1
@@ -1558,8 +1558,8 @@ Each node offers a share of the line time on each pair. The line time of a frame
      - Share offered by each node
      - Bound
    * - ring of four
-     - 35 %
-     - A RedBox interlink gets every frame of the ring once except those from its own SAN and those for its own node address. With four RedBoxes on the ring that is 2.7 shares (the group frames of three nodes, two thirds of their unicasts and the RedBox's own host frames) or 95 % of its line rate with the tag counted, and less with fewer RedBoxes.
+     - 27.5 %
+     - A RedBox interlink gets every frame of the ring once except those from its own SAN, 3.45 shares (three other nodes and the RedBox's own host frames) or 95 % of its line rate with the tag counted.
    * - ring of two
      - 52 %
      - Each link carries the frames of both nodes, 96 % of its line rate with the unicasts of one.
@@ -1572,11 +1572,7 @@ A ring link carries less than the sum of the shares, because the two copies of a
 - While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
 - While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
 
-A RedBox sends 80 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink.
-
-The interlinks, not the ring links, bound the offer on the ring of four. Forwarding sends every tagged ring frame that is not for the RedBox's node address to its interlink, and a unicast passes every node of the ring in one of its two directions, so a unicast between two other nodes loads the interlink as a group frame does. Only a unicast for the RedBox itself stays off it. A group frame takes about six of the eight directed ring links and a unicast four, so with group frames alone a ring link would carry about as much as an interlink. The unicasts to RedBoxes and the larger SAN share take load off the interlinks, and the share of the ring of four is raised by that much.
-
-The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. The transmit lines of the interlinks are measured in the same way and printed on the same line: the share of the interlink of pair 0 of each node over the whole time with traffic (``link_n0`` to ``link_n3``, and their lowest, mean and highest after ``link``), its share over the time its pair was recorded as a RedBox (``redbox_n0`` to ``redbox_n3``, with that time in ``redbox_us_n0`` to ``redbox_us_n3``), that share and time pooled over the four nodes (``redbox``, ``redbox_us``), and the highest share of the interlinks of pair 1 (``link_pair1_max``), which never carry traffic because pair 1 is never a RedBox. An interlink carries nothing while its pair is not a RedBox, so its share over the RedBox time shows how close to its line rate it runs. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs, the times summed, the means weighted by each run's time with traffic, and the RedBox shares weighted by their RedBox time.
+A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs and the means weighted by each run's time with traffic. Interlinks are not counted in these figures.
 
 Ring frames go ahead of local frames and every link is offered less than its line rate (but see the overload after a PRP pair becomes a ring of two, under Results), so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 

@@ -3,8 +3,7 @@
 localparam bit [15:0] RC_MAGIC = 16'h5243;
 localparam realtime RC_GUARD = 1us;  // after a commit is done, before the pair counts as settled
 localparam int RC_GROUP_PCT = 85;
-localparam int RC_RING_GROUP_PCT = 50;  // on the ring of four
-localparam int RC_SAN_PCT = 80;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_SAN_PCT = 55;  // share of a RedBox's traffic that comes from its interlink
 localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
 localparam realtime RC_BRIDGE_SETTLE = 5us;
 
@@ -358,7 +357,7 @@ endfunction
 // Share of the line time that a node offers on a pair, counting tag, FCS, preamble and gap. On
 // the ring of four every node's group frames pass every link, and on a ring of two both nodes'
 // do. A PRP pair sends each frame once per LAN.
-localparam real RC_RING_SHARE = 0.35;
+localparam real RC_RING_SHARE = 0.275;
 localparam real RC_PAIR_SHARE = 0.52;
 localparam real RC_PRP_SHARE = 0.93;
 localparam real RC_BROKEN_BOOST = 4.0 / 3.0;
@@ -401,18 +400,6 @@ function automatic real rc_rate(int node, int pair);
   return share;
 endfunction
 
-// A RedBox interlink takes every ring frame except those for its own node address, so it would
-// bound the ring's load. Unicasts on the ring therefore go to a RedBox when there is one.
-function automatic int rc_ring_unicast(int node);
-  int redboxes[$];
-  for (int other = 0; other < 4; other++) begin
-    if (other != node && rsp_model_pkg::rsp_model_reconfig::is_redbox(rc_now[other][0].mode))
-      redboxes.push_back(other);
-  end
-  if (redboxes.size() > 0) return redboxes[$urandom_range(redboxes.size()-1)];
-  return (node + 1 + $urandom_range(2)) % 4;
-endfunction
-
 // A stable RedBox with its interlink in service sends part of its share from the network behind
 // the interlink.
 task automatic rc_traffic(int node, int pair);
@@ -429,10 +416,10 @@ task automatic rc_traffic(int node, int pair);
     int id = rc_next_id++;
     rsp_frame frame;
     realtime line_time;
-    if ($urandom_range(99) < (pair == 0 ? RC_RING_GROUP_PCT : RC_GROUP_PCT)) begin
+    if ($urandom_range(99) < RC_GROUP_PCT) begin
       dst = ($urandom_range(7) == 0) ? 48'hFFFF_FFFF_FFFF : RING_GROUP;
     end else if (pair == 0) begin
-      dst = rc_now[rc_ring_unicast(node)][0].addr;
+      dst = rc_now[(node+1+$urandom_range(2))%4][0].addr;
     end else begin
       dst = rc_now[node^1][1].addr;
     end
