@@ -1572,7 +1572,7 @@ A ring link carries less than the sum of the shares, because the two copies of a
 - While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
 - While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
 
-A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs and the means weighted by each run's time with traffic. Interlinks are not counted in these figures.
+A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. The transmit lines of the interlinks are measured in the same way and printed on the same line: the share of the interlink of pair 0 of each node over the whole time with traffic (``link_n0`` to ``link_n3``, and their lowest, mean and highest after ``link``), its share over the time its pair was recorded as a RedBox (``redbox_n0`` to ``redbox_n3``, with that time in ``redbox_us_n0`` to ``redbox_us_n3``), that share and time pooled over the four nodes (``redbox``, ``redbox_us``), and the highest share of the interlinks of pair 1 (``link_pair1_max``), which never carry traffic because pair 1 is never a RedBox. An interlink carries nothing while its pair is not a RedBox, so its share over the RedBox time shows how close to its line rate it runs. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs, the times summed, the means weighted by each run's time with traffic, and the RedBox shares weighted by their RedBox time.
 
 Ring frames go ahead of local frames and every link is offered less than its line rate (but see the overload after a PRP pair becomes a ring of two, under Results), so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 
@@ -1651,17 +1651,7 @@ The test fails on any lost, duplicated or stray frame, a frame seen that was nev
 Results
 ~~~~~~~
 
-``make reconfig`` ran the ten seeds on this tree, four at a time beside the jobs of other worktrees, on a machine with a load average of 20 to 75. Seeds 11 and 14 to 18 passed. Seeds 12, 13, 19 and 20 failed on 5, 1, 2 and 1 destinations that the delivery model had held to the rule although the specification let them lose the frame:
-
-- In seeds 12 and 13 a copy of a host or interlink frame into one ring port of its source was still queued there when a later change took that port out. Port 2 of node 1 in seed 12 sent node 1's own frames up to about 60 µs after they were handed over, behind a backlog that built up after its network of two had turned from a PRP pair into a ring of two (see below), while their copies on the other port had long arrived.
-- In seed 19 two host frames of node 0 were still queued at node 0's own interlink, behind its ring copies, 32 and 55 µs after they were handed over, when a change took the interlink out.
-- In seed 20 a ring copy to the interlink of node 0 was queued there behind about 25 µs of earlier ring copies when a change took the interlink out.
-
-In each case the pcap file of the port shows it sending older copies up to the change and nothing of the frame after it, and the flushed copies are counted in ``DROP_FLUSH``. We changed the delivery model to hold such copies open (section Touched ports and the rule) and ran all ten seeds again on the final model with ``make test-only``, where every seed passed.
-
-The rerun of each seed drew the same stimulus and gave the same pcap files as its first run, as the model only reads the results after the traffic. The six seeds that had passed gave the same figures on the final model.
-
-The table gives the run of each seed on the final model. The wall times depend on the jobs beside the run: the same seeds took 1,638 to 2,768 s in the first ``make reconfig``, four at a time on the loaded machine, and seeds 17 and 18 took about 4 minutes on a quieter one.
+``make reconfig NPROC=3`` ran the ten seeds on this tree, three at a time beside the jobs of other worktrees, on a machine whose load average fell from about 30 to 3 during the run. Every seed passed.
 
 .. list-table::
    :header-rows: 1
@@ -1683,34 +1673,34 @@ The table gives the run of each seed on the final model. The wall times depend o
      - 17
      - 175
      - 51
-     - 677
+     - 265
    * - 12
      - 125
-     - 1,278 (476)
-     - 1,049 of 3,260 (32 %)
+     - 1,273 (447)
+     - 1,000 of 3,244 (31 %)
      - 0, 0, 0
-     - 31
-     - 208
+     - 30
+     - 224
      - 46
-     - 1,427
+     - 285
    * - 13
      - 125
-     - 1,273 (563)
-     - 1,273 of 3,154 (40 %)
+     - 1,273 (562)
+     - 1,272 of 3,155 (40 %)
      - 0, 0, 0
      - 29
-     - 217
+     - 214
      - 54
-     - 1,346
+     - 298
    * - 14
      - 125
-     - 1,135 (511)
-     - 1,304 of 3,077 (42 %)
+     - 1,134 (511)
+     - 1,304 of 3,076 (42 %)
      - 0, 0, 0
      - 38
      - 138
      - 50
-     - 672
+     - 318
    * - 15
      - 125
      - 1,323 (576)
@@ -1719,25 +1709,25 @@ The table gives the run of each seed on the final model. The wall times depend o
      - 21
      - 213
      - 56
-     - 688
+     - 304
    * - 16
      - 125
-     - 1,392 (637)
-     - 1,445 of 3,407 (42 %)
+     - 1,392 (638)
+     - 1,451 of 3,406 (43 %)
      - 0, 0, 0
      - 25
-     - 203
+     - 204
      - 63
-     - 697
+     - 324
    * - 17
      - 125
-     - 1,307 (516)
-     - 1,068 of 3,110 (34 %)
+     - 1,272 (524)
+     - 1,182 of 2,980 (40 %)
      - 0, 0, 0
-     - 31
-     - 224
-     - 38
-     - 258
+     - 23
+     - 213
+     - 37
+     - 304
    * - 18
      - 125
      - 1,353 (536)
@@ -1746,27 +1736,27 @@ The table gives the run of each seed on the final model. The wall times depend o
      - 40
      - 217
      - 66
-     - 212
+     - 313
    * - 19 (QuadBox)
      - 125
-     - 1,227 (542)
-     - 1,283 of 3,362 (38 %)
+     - 1,363 (563)
+     - 1,408 of 3,922 (36 %)
      - 0, 0, 0
-     - 21
-     - 191
-     - 45
-     - 1,461
+     - 15
+     - 201
+     - 64
+     - 312
    * - 20 (QuadBox)
      - 125
-     - 1,382 (631)
-     - 1,479 of 3,831 (39 %)
+     - 1,334 (591)
+     - 1,334 of 3,465 (38 %)
      - 0, 0, 0
      - 24
-     - 213
-     - 62
-     - 1,481
+     - 200
+     - 57
+     - 184
 
-Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without QuadBox changes) and sent 12,873 frames, of which 5,468 had a destination held to the rule. It held 12,352 of 32,745 destinations (38 %) to the exactly-once rule and found no frame lost, duplicated or stray, no drop counter above zero and 277 copies flushed. 531 commits fell inside a frame. The busy share of the links, as the mean over each pair's eight directed ring links over the time with traffic, and the share that each node offered, were:
+Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without QuadBox changes) and sent 12,920 frames, of which 5,428 had a destination held to the rule. It held 12,402 of 32,792 destinations (38 %) to the exactly-once rule and found no frame lost, duplicated or stray, no drop counter above zero and 262 copies flushed. 544 commits fell inside a frame. The busy share of the links, as the mean over each pair's eight directed ring links over the time with traffic, the share of the interlinks of pair 0 over the whole time and over their RedBox time, and the share that each node offered, were:
 
 .. list-table::
    :header-rows: 1
@@ -1775,65 +1765,91 @@ Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without Q
      - Ring of four
      - Networks of two
      - All ring links
+     - Interlinks of pair 0 over the run
+     - Interlinks of pair 0 as RedBoxes
      - Offered per node, pair 0 and pair 1
    * - 11
      - 0.785 (0.713 to 0.839)
      - 0.834 (0.774 to 0.872)
      - 0.810
+     - 0.549 (0.433 to 0.634)
+     - 0.847 (0.808 to 0.893)
      - 0.273 and 0.725
    * - 12
-     - 0.813 (0.757 to 0.888)
-     - 0.823 (0.777 to 0.884)
-     - 0.818
-     - 0.280 and 0.664
+     - 0.816 (0.761 to 0.888)
+     - 0.830 (0.790 to 0.889)
+     - 0.823
+     - 0.539 (0.353 to 0.774)
+     - 0.900 (0.857 to 0.932)
+     - 0.282 and 0.662
    * - 13
      - 0.769 (0.728 to 0.804)
      - 0.834 (0.777 to 0.930)
      - 0.801
+     - 0.497 (0.317 to 0.591)
+     - 0.861 (0.824 to 0.918)
      - 0.274 and 0.692
    * - 14
      - 0.758 (0.717 to 0.768)
      - 0.815 (0.779 to 0.903)
      - 0.786
+     - 0.573 (0.222 to 0.817)
+     - 0.872 (0.841 to 0.945)
      - 0.267 and 0.639
    * - 15
      - 0.781 (0.735 to 0.834)
      - 0.847 (0.791 to 0.871)
      - 0.814
+     - 0.400 (0.000 to 0.861)
+     - 0.858 (0.740 to 0.882)
      - 0.281 and 0.709
    * - 16
      - 0.780 (0.723 to 0.847)
      - 0.837 (0.789 to 0.908)
      - 0.809
+     - 0.485 (0.267 to 0.642)
+     - 0.870 (0.840 to 0.890)
      - 0.273 and 0.731
    * - 17
-     - 0.773 (0.668 to 0.873)
-     - 0.857 (0.813 to 0.894)
-     - 0.815
-     - 0.281 and 0.689
+     - 0.765 (0.700 to 0.846)
+     - 0.843 (0.782 to 0.898)
+     - 0.804
+     - 0.371 (0.047 to 0.758)
+     - 0.880 (0.503 to 0.909)
+     - 0.275 and 0.679
    * - 18
      - 0.777 (0.737 to 0.824)
      - 0.869 (0.813 to 0.941)
      - 0.823
+     - 0.513 (0.115 to 0.694)
+     - 0.901 (0.827 to 0.951)
      - 0.281 and 0.710
    * - 19
-     - 0.761 (0.698 to 0.816)
-     - 0.814 (0.783 to 0.845)
-     - 0.788
-     - 0.206 and 0.565
+     - 0.782 (0.697 to 0.869)
+     - 0.828 (0.748 to 0.890)
+     - 0.805
+     - 0.485 (0.125 to 0.691)
+     - 0.898 (0.893 to 0.900)
+     - 0.228 and 0.615
    * - 20
-     - 0.770 (0.741 to 0.841)
-     - 0.849 (0.808 to 0.882)
-     - 0.809
-     - 0.215 and 0.650
+     - 0.761 (0.728 to 0.795)
+     - 0.840 (0.801 to 0.882)
+     - 0.800
+     - 0.337 (0.138 to 0.583)
+     - 0.858 (0.844 to 0.894)
+     - 0.217 and 0.648
 
-Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.6 %. The requirement of links at least 80 % busy on average is therefore met over the ring links taken together and on the networks of two, but not on the ring of four. The interlinks, which also carry traffic, are not measured. The offered shares are the line time that each node handed over per pair divided by the time with traffic. ``make reconfig`` prints these figures on its ``TOTAL reconfig_load`` line. The reruns on the final model were made in three groups, so we combined their ten load lines as that line does: ring of four 0.776 (0.668 to 0.888), networks of two 0.838 (0.774 to 0.941), all ring links 0.807, offered 0.261 and 0.675.
+Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.7 %. The requirement of links at least 80 % busy on average is therefore met on the networks of two but not on the ring of four. The interlinks of pair 0 were 87.5 % busy over the time their pair was a RedBox (50.3 to 95.1 % per node and seed) and 47.2 % over the whole time with traffic, and the interlinks of pair 1 carried nothing. ``make reconfig`` prints these figures on its ``TOTAL reconfig_load`` line.
 
-The ring of four stays below the networks of two because each RedBox interlink must carry every frame of the ring, which bounds the share each node can offer. While a QuadBox stands, each node offers a little less than half its share, so seeds 19 and 20 offer less on both pairs.
+The ring of four stays below 80 % because its RedBox interlinks run near their line rate first. Forwarding sends every tagged ring frame that is not for the RedBox's node address to the interlink, and a unicast passes every node of the ring in one of its two directions, so a unicast between two other nodes loads an interlink as a group frame does. Only frames for the RedBox itself and those from its own SAN stay off it. A group frame takes about six of the eight directed ring links, so a ring link carries about as much as an interlink, and the interlink carries the RedBox's own host frames besides. While a QuadBox stands, each node offers a little less than half its share, so seeds 19 and 20 offer less on both pairs.
 
-The test sets each node's offer from the configuration it has recorded, and a change of a network of two records the new mode only when its last commit and epoch round are done. When a PRP pair turns into a ring of two, both nodes are HSR nodes before that and still offer the PRP share of 93 %, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds. The queues absorb this without a drop, but the local copies of that ring then wait for tens of microseconds, as in seed 12, and the busy shares of the networks of two include these bursts.
+We tried a raised offer on this tree before the run above: a share of 35 % on the ring of four, half of its frames sent as unicasts to a RedBox other than the sender where there was one, and 80 % of a RedBox's share sent from its SAN. Seeds 11 to 19 then had the ring of four 83.4 % busy on average (80.0 to 85.9 % per seed), the networks of two 84.0 % and the interlinks of pair 0 84.1 % over their RedBox time, with no frame lost, duplicated or stray. The interlinks were relieved only a little (84.1 % against 87.5 % in the run above), since a unicast between ring nodes still crosses the interlinks of the RedBoxes it is not for. With more frames in flight, frames waited longer in the queues, so their windows overlapped more changes. The share of destinations held to the rule fell to 21.5 to 37.2 % per seed. Seeds 17 and 18 held 23.4 and 21.5 % and failed the check that at least a quarter are held, so we kept the offer above. A share of 37 % had already failed that check on seed 12 (24.8 %).
 
-``reconfig_short`` seeds 1 and 2 on the final model made 20 changes with 246 frames, held 250 of 506 destinations to the rule and found none lost, duplicated or stray, with the same figures as on the model before. Their links were 0.847 and 0.846 busy on the ring of four, 0.877 and 0.911 on the networks of two, and 0.862 and 0.878 over all ring links, with 0.294 and 0.629 offered per node on the two pairs.
+An earlier run of these seeds failed seeds 12, 13, 19 and 20 on copies that were still queued at a source's ring port or at an interlink when a later change flushed them, which the specification allows. The delivery model has held such copies open since then (section Touched ports and the rule).
+
+The test sets each node's offer from the configuration it has recorded, and a change of a network of two records the new mode only when its last commit and epoch round are done. When a PRP pair turns into a ring of two, both nodes are HSR nodes before that and still offer the PRP share of 93 %, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds. The queues absorb this without a drop, but the local copies of that ring then wait for tens of microseconds, and the busy shares of the networks of two include these bursts.
+
+``reconfig_short`` seeds 1 and 2 on this tree made 20 changes with 246 frames, held 250 of 506 destinations to the rule and found none lost, duplicated or stray. Their links were 0.847 and 0.846 busy on the ring of four, 0.878 and 0.911 on the networks of two, and 0.862 and 0.878 over all ring links, with 0.294 and 0.629 offered per node on the two pairs. Each had one RedBox, whose interlink was 99.1 and 99.9 % busy over its RedBox time of 68 and 58 µs.
 
 Assumptions
 ~~~~~~~~~~~
