@@ -19,7 +19,7 @@ Missed targets
    * - CI within half an hour
      - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` (not a measured run) gives 2,059 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 35 minutes with lint and installation (Verification, section Continuous integration). The tests now take 9,899 slot-seconds of the table instead of 12,535, and the steps take 6,531. Most of the rest lies in tests whose span no frame count sets (the best-master and servo tests, ``pdelay_ring`` and ``reconfig_short``) and in the start and drains of the network tests, which the CI forms do not shorten.
    * - 1,000 reconfigurations at 80 % load
-     - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
+     - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.7 % busy on average (75.8 to 81.6 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks of pair 0 were 87.5 % busy while their pair was a RedBox. Each RedBox interlink gets every ring frame that is not for its own node address, so it nears its line rate before the ring links do. A raised offer (a share of 35 %, half the ring's frames unicast to RedBoxes, 80 % of a RedBox's frames from its SAN) reached 83.4 % on the ring of four over seeds 11 to 19, but seeds 17 and 18 then held fewer than a quarter of their destinations to the exactly-once rule and failed, so it was not kept. The best figure that passes is therefore 77.7 %.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - Two attempts at the whole-top layout were made, and ``make pnr`` fails on both. The first (on the RTL before the depth-path fixes and the proxy table in RAM, 444,491 cells, 143 macros, 2 um macro halo) met setup with +70 ps after global routing and missed hold by 0.06 ps, then ended detailed routing with 4,329 router DRC violations, and on the routed layout with placement wire estimates the fast corner missed hold by up to 14.3 ps. The second (this tree's RTL, 442,750 cells, 151 macros, a 6 um halo at the pin sides, 45 % utilization and a 20 ps hold repair margin) met setup after global routing with +19.1 ps at WC on the core clock (403 MHz) and +3,062 ps or more on the GMII clocks, and missed hold at BC by 10.8 to 13.9 ps on every clock (24,671 endpoints) on registers' own enable loops, because the SDC's 50 ps clock uncertainty also applies to hold and both hold repairs stopped at the flow's buffer limit after 251,607 buffers. Detailed routing ended after 90 minutes on four cores with 8,087 violations and unrouted nets, 8,075 of them at the pin edges of the ``fakeregfile_128x64`` macros, where the abstract's M4 pins sit between the macro's own M4 power rails, so the wider channels did not remove them. Extraction and the sign-off report were reached in neither run. The miss stands with the best figures of the two: setup +70 ps, hold -13.9 ps at BC after global routing, 4,329 router DRC violations. No layout unit by unit was run.
    * - equivalence of the netlists with the RTL
