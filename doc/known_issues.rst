@@ -19,7 +19,7 @@ Missed targets
    * - CI within half an hour
      - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` with the 25 CI forms (not a measured run) gives 1,931 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 33 minutes with lint (Verification, section Continuous integration). The tests take 8,915 slot-seconds of the table and the steps 6,531, and the plan leaves almost no slot idle, so a runner under 1,650 s would need the tests to lose another 2,246 slot-seconds. Most of the rest lies in the QuadBox tests, in the waits of the best-master and servo tests for the timeouts, holdoffs and settling, in ``reconfig_short`` and ``redbox_proxy_table``, and in the start and drains of the network tests, which the CI forms do not shorten. The CI forms of the best-master, servo and peer delay tests take 77 to 94 % of the processor time of their full forms, and those of the two RedBox tests take 83 and 94 % although they simulate a third less time. The table holds the wall times of one CI run beside processor times taken on a loaded machine, so the plan can be off either way.
    * - 1,000 reconfigurations at 80 % load
-     - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.6 % busy on average (75.8 to 81.3 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks are not measured. Each RedBox interlink gets every frame of the ring, which bounds what a node of the ring of four can offer, and a standing QuadBox splits the shares of the networks it joins.
+     - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.7 % busy on average (75.8 to 81.6 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks of pair 0 were 87.5 % busy while their pair was a RedBox. Each RedBox interlink gets every ring frame that is not for its own node address, so it nears its line rate before the ring links do. A raised offer (a share of 35 %, half the ring's frames unicast to RedBoxes, 80 % of a RedBox's frames from its SAN) reached 83.4 % on the ring of four over seeds 11 to 19, but seeds 17 and 18 then held fewer than a quarter of their destinations to the exactly-once rule and failed, so it was not kept. The best figure that passes is therefore 77.7 %.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - Layout is signed off unit by unit. 17 of the 18 unit module types of ``rsp_top`` pass ``make pnr`` (every net routed, no router violation, no negative setup or hold slack at WC and BC). The buffer unit (``rsp_bufmgr``) fails in both of its attempts on hold at BC, on the paths from its bank address registers into the address pins of its ``fakeram7_2048x39`` macros, whose Liberty asks for 50 ps of hold, under a core clock tree of 327 ps skew across 65 macros. Its best figures are those of the first attempt: hold -14.1 ps at BC, setup +7.6 ps at WC, no router violation and no unrouted net. Hold repair had met the 20 ps margin on estimated wires, and the slack fell by 34 ps after detailed routing. The second attempt, with a hold repair margin of 60 ps, ended at -21.7 ps, and the margin was taken out again. The third whole-top attempt (``make pnr-top``, 445,767 cells, 151 macros) routed with no violation and no unrouted net and met setup on every clock (+299.2 ps on the core clock at WC), and missed hold at BC by 0.9 ps on one path of the same kind in the buffer unit, so it fails too. The two earlier whole-top attempts ended detailed routing with 4,329 and 8,087 violations at the register file pins and missed hold at BC by up to 13.9 ps.
    * - equivalence of the netlists with the RTL
