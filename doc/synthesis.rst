@@ -405,7 +405,7 @@ extracted wires after detailed routing, with the uncertainties of the SDC. The a
 is that of the standard cells, with the clock tree and repair buffers and without
 fill and taps, plus that of the macros. The peer delay, PTP generator, register,
 transparent clock, forwarding and servo units were laid out on the RTL after the
-clock identity change (that of commit 5cecbc2). The others were laid out on
+clock identity change, which is the RTL of this tree. The others were laid out on
 the RTL before it (commit 05d5bb9), and synthesis gives them the same netlist on
 both, byte for byte.
 
@@ -723,7 +723,7 @@ The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. The first two checks below were run on the
-netlist of ``make synth`` of this tree (the RTL of commit 5cecbc2, without XOR and
+netlist of ``make synth`` of this tree (this tree's RTL, without XOR and
 XNOR cells), the third on that of commit 5dfb8d2.
 
 .. list-table::

@@ -458,7 +458,7 @@ Measurements
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
      - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.434 ns over the 2,040 copies into the same ring
 
-Every run passed. The figures come from one run of each at seed 1 in the simulator, on commit 806924a. The tests of ``make latency``, ``make tc-accuracy``, ``make oc-accuracy`` and ``make failover`` ran together in one test runner on one job slot, as ``python3 dv/run_tests.py --only`` with the eight tests of ``dv/tests/cases/top_measure.txt`` and the runner's time limit raised with ``--timeout 9000``, because the machine was loaded about four times over by other jobs. ``dv/tests/oc_predict.py`` ran before them, as ``make oc-accuracy`` runs it. Wall times were 499 s (``latency_idle``), 151 s (``latency_load``), 100 s and 84 s (the QuadBox latency runs), 728 s (``tc_accuracy``) and 513 s (``tc_accuracy_quadbox``).
+Every run passed. The figures come from one run of each at seed 1 in the simulator, on this tree's RTL. ``make latency`` ran its four tests on two job slots, and the tests of ``make tc-accuracy``, ``make oc-accuracy`` and ``make failover`` ran in one test runner on three slots, after ``dv/tests/oc_predict.py`` as ``make oc-accuracy`` runs it, with the runner's time limit raised with ``--timeout 9000``. The machine had a load of about 25 on eight cores from other jobs. Wall times were 165 s (``latency_idle``), 84 s (``latency_load``), 70 s and 55 s (the QuadBox latency runs), 219 s (``tc_accuracy``) and 136 s (``tc_accuracy_quadbox``). An earlier run of the same eight tests on the same RTL, with the testbench before its last changes, had given the same figures to the last digit.
 
 In the run before the proxy node table moved into RAM, the one-step Syncs through a QuadBox took 568 ns, 40 ns less than now. The cause was not looked into, and the figure stays well inside its target.
 
@@ -664,7 +664,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
 
 We also ran the new servo and peer delay tests on a copy of the tree with the RTL from before the clock identity, second-responder and set-flush changes. ``servo_time_set`` failed there: at 6 of the 80 set cycles of its sweep (20 to 33 cycles after the Sync ended) a slew issued before the set still reached the time base and moved the PTP time by 1,251 ns in 20 µs. ``pdelay_two_responders`` failed on ``PD_MULTI_RESP`` and ``PD_RESP_MISSED``, which stayed at zero, and the per-port form of ``ptp_clock_id`` of that time, run on an intermediate RTL whose peer delay unit did not yet take the register, failed because every peer delay frame carried the identity of the node address. All three pass on the current RTL.
 
-The first two figures come from one run each in the simulator on commit 806924a, with the tests of ``make oc-accuracy`` and ``make failover`` run in the one test runner described under Measurements (``oc_accuracy`` took 1,236 s and ``oc_failover`` 310 s of wall time). The prediction of ``dv/tests/oc_predict.py`` in that run was 17.90 ns and 24.69 ns, a ratio of 0.725, and the measured ratio of 0.748 lies inside its 90 % range. The QuadBox and RedBox figures come from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the tree with the one clock identity of the ``CLOCK`` block (479 s and 447 s of wall time on a machine loaded about six times over). Both differ from the runs before (node 3 of ``bmc_redbox_gm`` reached 3.72 ns there). The identity commit of this tree no longer waits for a port commit, which shifts the stimulus of both tests in time, and no other cause was looked for. ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
+The first two figures come from one run each in the simulator on this tree, with the tests of ``make oc-accuracy`` and ``make failover`` run in the one test runner described under Measurements (``oc_accuracy`` took 551 s and ``oc_failover`` 126 s of wall time). The prediction of ``dv/tests/oc_predict.py`` in that run was 17.90 ns and 24.69 ns, a ratio of 0.725, and the measured ratio of 0.748 lies inside its 90 % range. The QuadBox and RedBox figures come from one run each of ``quadbox_gm`` and ``bmc_redbox_gm`` on the tree with the one clock identity of the ``CLOCK`` block (479 s and 447 s of wall time on a machine loaded about six times over). Both differ from the runs before (node 3 of ``bmc_redbox_gm`` reached 3.72 ns there). The identity commit of this tree no longer waits for a port commit, which shifts the stimulus of both tests in time, and no other cause was looked for. ``bmc_redbox_gm_prp`` was not run again. ``bmc_redbox_gm`` found that a servo steps twice when both copies of its first Sync arrive within a few cycles of each other, as they do at the RedBox, which sits as far from the grandmaster model on one side of the ring as on the other. By the step latency of the servo note, a sample formed before the time base has loaded the first step still finds the time not acquired. ``SERVO_STEPS`` reads 2 and the servo's bound checker (``a_step_unacquired``) fails, while the servo note allows one step only. ``oc_first_pair`` shows the same on one switch in about 30 s. ``gen_flood`` first failed here because the forwarding unit queued generator frames to a pair in the local class, behind the queued host frames. Forwarding now queues them in the generator class, and the test passes.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1205,7 +1205,7 @@ Protocol models
      - 8.5 s
      - fails on "request waited too long"
 
-These figures come from ``make model NPROC=1`` on one thread, on a machine with a load of about 35 on eight cores. The models do not read the RTL, and their files are the same on commit 806924a.
+These figures come from ``make model NPROC=1`` on one thread, on a machine with a load of about 35 on eight cores. The models do not read the RTL, and their files are the same on this tree.
 
 Formal proofs
 -------------
