@@ -98,3 +98,11 @@ Weaknesses
      - The tagger's frame plan has no reset, and eqy otherwise gives the plan registers that are left out of the matching different start values in the two designs. The plan is loaded at every frame start before any byte of the frame is sent.
    * - Mutant rows 9 and 41 are the same fault on the same line of the tagger.
      - Row 9 was taken out of the table while its line still existed, the next draw of the tagger took that line again as row 41, and row 9 was then put back with its old number. Both rows run.
+   * - The generator's Announce and Sync frames carry portNumber 1 for pair 0 and 2 for pair 1, while the peer delay frames of GMII port p carry p + 1.
+     - The generator sends one message to both ring ports of a pair, as a doubly attached clock does, so it names the pair. Whether IEC 62439-3 wants the number of one of the pair's ports instead is not checked.
+   * - While the node is grandmaster, a clock identity commit changes the grandmaster identity that the best-master unit reports and may count in ``BMC_GM_CHANGES``.
+     - Read from the design note, not tested, and the register table does not say whether such a change counts.
+   * - ``ptp_clock_id`` checks no peer delay frame in the 2 µs after a clock identity commit.
+     - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
+   * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
+     - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form in ``make test-full`` sends ten.
