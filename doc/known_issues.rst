@@ -105,4 +105,4 @@ Weaknesses
    * - ``ptp_clock_id`` checks no peer delay frame in the 2 µs after a clock identity commit.
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
-     - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form in ``make test-full`` sends ten.
+     - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form of ``make test-full`` runs twice as many intervals against a minimum of four.
