@@ -1150,7 +1150,7 @@ The table gives each cover point as read from the same database.
 
 The bins that are not reached are listed in ``dv/coverage/cover_waivers.txt`` with their reasons.
 
-``make cover-points NPROC=1`` ran the 29 tests of ``dv/coverage/cover_tests.txt`` in the simulator on commit 806924a, and all 29 passed. It found the same 101 of 109 bins hit as the table above, bin for bin, and the other eight are the listed ones, so the target passes. The run took 1,894 s of wall time on one job slot, beside other runs on a machine with a load of about 35 on eight cores.
+``make cover-points NPROC=3`` ran the 29 tests of ``dv/coverage/cover_tests.txt`` in the simulator on this tree, and all 29 passed. It found the same 101 of 109 bins hit as the table above, bin for bin, and the other eight are the listed ones, so the target passes. The run took 236 s of wall time on three job slots, beside a coverage run on three more.
 
 Both simulators
   ``make test-unit-verilator`` builds every unit testbench in Verilator with ``VERILATOR_FLAGS`` of the Makefile, runs it and fails on a failed check, a failed assertion or a build that fails (``ONLY`` picks testbenches, ``VERILATOR_SEED`` sets ``+verilator+seed``). All 18 unit testbenches pass in it and in the simulator (``make test-unit``). From empty build folders it took 14 minutes with two jobs (``NPROC=2``) on a machine with a load of about 25 on eight cores, nearly all of it in the builds, and it is not part of ``make ci``. The two simulators draw different random values from one seed, so only the verdicts compare, not the figures. Six testbenches had passed in one simulator only, at the default seed or another, and each cause lay in a testbench or a checker, not in the RTL:
@@ -1182,30 +1182,30 @@ Protocol models
      - Result
    * - ``dup_msg``
      - 1,465,697
-     - 105.1 s
+     - 106.1 s
      - no error, no deadlock
    * - ``dup_msg`` asking for one host delivery across the commit (``STRICT_ONCE``)
      - 5,541
-     - 0.3 s
+     - 0.2 s
      - fails on "host gets a frame at most once"
    * - ``dup_msg`` with an UNDO that clears the port (``UNDO_MARKS_ERR`` false)
      - 1,263
-     - 0.1 s
+     - 0.0 s
      - fails on "never twice out one port"
    * - ``dup_pipe``
      - 17,820,728
-     - 217.9 s
+     - 202.8 s
      - no error, no deadlock
    * - ``dup_pipe`` without the index stall (``INDEX_STALL`` false)
      - 95,437
-     - 0.3 s
+     - 0.4 s
      - fails on "hit differs from the atomic table"
    * - ``dup_pipe`` with a walk that does not yield (``SCRUB_YIELDS`` false)
      - 993,950
-     - 8.5 s
+     - 8.2 s
      - fails on "request waited too long"
 
-These figures come from ``make model NPROC=1`` on one thread, on a machine with a load of about 35 on eight cores. The models do not read the RTL, and their files are the same on this tree.
+These figures come from ``make model NPROC=1`` on this tree, on one thread, on a machine with a load of about 6 on eight cores. An earlier run on a machine loaded about 35 on eight cores gave the same states, in 105 s and 218 s for the two clean models.
 
 Formal proofs
 -------------
