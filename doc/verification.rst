@@ -1041,7 +1041,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) in 48 min 47 s of wall time, on a machine that other jobs kept loaded about five times over. The top-level build took 5 min 36 s. Every top-level test passed in Verilator, and 16 of the unit testbenches did. ``unit_pdelay`` and ``unit_proxy`` failed, before their testbench fixes (see Both simulators), so that run failed the target. The figures count the data of the 82 runs that passed. The full list was not run again after the fixes. The CI subset ran in the ``.ci/run`` of this tree with all 42 of its runs passing and reached 3,003 of 3,062 lines (98.1 %) and 1,608 of 1,652 branches (97.3 %), with 101 of the 109 cover-point bins hit and the other eight listed. With the CI forms of its two commit sweeps (``+stride=4``), ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` passed all 42 runs again and reached exactly the same figures. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README.
 
 .. list-table::
    :header-rows: 1
@@ -1062,13 +1062,13 @@ Results
      - 45 of 45 (100.0 %)
      - 39 of 40 (97.5 %)
    * - ``rtl/csr``
-     - 652 of 666 (97.9 %)
-     - 130 of 134 (97.0 %)
+     - 663 of 675 (98.2 %)
+     - 127 of 128 (99.2 %)
    * - ``rtl/dupdisc``
      - 92 of 92 (100.0 %)
      - 71 of 71 (100.0 %)
    * - ``rtl/fwd``
-     - 467 of 470 (99.4 %)
+     - 469 of 470 (99.8 %)
      - 281 of 285 (98.6 %)
    * - ``rtl/host``
      - 96 of 96 (100.0 %)
@@ -1078,7 +1078,7 @@ Results
      - 123 of 124 (99.2 %)
    * - ``rtl/pdelay``
      - 161 of 161 (100.0 %)
-     - 100 of 104 (96.2 %)
+     - 102 of 104 (98.1 %)
    * - ``rtl/ptpgen``
      - 78 of 79 (98.7 %)
      - 49 of 50 (98.0 %)
@@ -1086,7 +1086,7 @@ Results
      - 150 of 158 (94.9 %)
      - 65 of 68 (95.6 %)
    * - ``rtl/servo``
-     - 220 of 228 (96.5 %)
+     - 221 of 231 (95.7 %)
      - 90 of 96 (93.8 %)
    * - ``rtl/stepconv``
      - 118 of 118 (100.0 %)
@@ -1107,10 +1107,10 @@ Results
      - 8 of 10 (80.0 %)
      - 4 of 4 (100.0 %)
    * - total
-     - 3,010 of 3,062 (98.3 %)
-     - 1,613 of 1,652 (97.6 %)
+     - 3,024 of 3,074 (98.4 %)
+     - 1,612 of 1,646 (97.9 %)
 
-Both figures are above the 90 % target. ``build/coverage/missed.txt`` holds the 52 lines and 39 branch arms that no run reached.
+Both figures are above the 90 % target. ``build/coverage/missed.txt`` holds the 50 lines and 34 branch arms that no run reached.
 
 The table gives each cover point as read from the same database.
 
