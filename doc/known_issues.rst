@@ -16,8 +16,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - CI within half an hour
-     - Before the long tests got their CI forms, ``.ci/run`` on a clean clone of this tree with an empty HOME took 35 minutes on the developers' machine. No ``.ci/run`` has been made with the CI forms. A plan from ``dv/tests/test_durations.txt`` with the 25 CI forms (not a measured run) gives 1,931 s for the test runner on eight slots, with the proofs at 264 s, the coverage subset at 1,012 s and the mutants at 900 s, so about 33 minutes with lint (Verification, section Continuous integration). The tests take 8,915 slot-seconds of the table and the steps 6,531, and the plan leaves almost no slot idle, so a runner under 1,650 s would need the tests to lose another 2,246 slot-seconds. Most of the rest lies in the QuadBox tests, in the waits of the best-master and servo tests for the timeouts, holdoffs and settling, in ``reconfig_short`` and ``redbox_proxy_table``, and in the start and drains of the network tests, which the CI forms do not shorten. The CI forms of the best-master, servo and peer delay tests take 77 to 94 % of the processor time of their full forms, and those of the two RedBox tests take 83 and 94 % although they simulate a third less time. The table holds the wall times of one CI run beside processor times taken on a loaded machine, so the plan can be off either way.
    * - 1,000 reconfigurations at 80 % load
      - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.7 % busy on average (75.8 to 81.6 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks of pair 0 were 87.5 % busy while their pair was a RedBox. Each RedBox interlink gets every ring frame that is not for its own node address, so it nears its line rate before the ring links do. A raised offer (a share of 35 %, half the ring's frames unicast to RedBoxes, 80 % of a RedBox's frames from its SAN) reached 83.4 % on the ring of four over seeds 11 to 19, but seeds 17 and 18 then held fewer than a quarter of their destinations to the exactly-once rule and failed, so it was not kept. The best figure that passes is therefore 77.7 %.
    * - 400 MHz core clock at the slow corner, layout sign-off
@@ -81,7 +79,7 @@ Weaknesses
    * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
      - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
-     - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, and CI is already past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
+     - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -122 ps on them (``gmii_tx_rst_n[3]`` in ``make synth`` of this tree). Its worst core path is -32.8 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).

@@ -1472,7 +1472,7 @@ To see that a proof can fail, row 56 was also run with the loop bound cut to 7, 
 Results
 ~~~~~~~
 
-The last full ``make mutants NPROC=3`` ran all 59 enabled rows, among them rows 2 and 9, which are back at their current lines, the tagger's rows and row 63. It killed 52 rows, proved 5 equivalent and found only the two waived rows surviving. It took 1,288 s of wall time on a machine that other jobs kept at a load average of 30 to 50 on eight cores, and the rows used 1,769 CPU seconds. That is under 600 s of work for each of the three slots, and the longest row took 390 CPU seconds, so the step should fit in about ten minutes when each of its slots has a core to itself. We have not measured it on a quiet machine. On the loaded one most rows took two to three times their CPU time.
+The last full ``make mutants NPROC=3`` ran all 59 enabled rows, among them rows 2 and 9, which are back at their current lines, the tagger's rows and row 63. It killed 52 rows, proved 5 equivalent and found only the two waived rows surviving. It took 1,288 s of wall time on a machine that other jobs kept at a load average of 30 to 50 on eight cores, and the rows used 1,769 CPU seconds. That is under 600 s of work for each of the three slots, and the longest row took 390 CPU seconds, so the step should fit in about ten minutes when each of its slots has a core to itself. On the loaded one most rows took two to three times their CPU time. In the ``.ci/run`` of this tree, with no other load on the machine, ``make mutants NPROC=3`` ran the same 59 rows beside the tests in 563 s (1,428 CPU seconds) with the same result.
 
 .. list-table::
    :header-rows: 1
@@ -2032,6 +2032,8 @@ Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_iss
 
 Time and plan
 ~~~~~~~~~~~~~
+
+The first ``.ci/run`` with the CI forms, on a clean clone of this tree with an empty HOME and no other load on the developers' machine, passed in 1,407 s (23 min 27 s). Lint and synthesis lint took about 19 s, and the runner 1,388 s on eight slots for the 129 tests and the four steps: the proofs 166 s, the servo model 3 s, the coverage subset 707 s and the mutants 563 s. The plan below, made before that run from processor times on a loaded machine, was about 540 s high. ``dv/tests/test_durations.txt`` is now written from this run.
 
 Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
 
