@@ -104,3 +104,5 @@ Weaknesses
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
      - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form of ``make test-full`` runs twice as many intervals against a minimum of four.
+   * - ``make test-full`` has not been run as a whole. Nine full forms (``quadbox_ring``, ``quadbox_r4``, ``quadbox_sync``, ``gen_two_step``, ``commit_rx_other_copy``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``, ``ring_host_traffic`` and ``ring_link_break``) have not run since their tests took count plusargs.
+     - Without a plusarg these tests take the same code path as before, and their full forms passed then. A release needs ``make test-full`` to pass.
