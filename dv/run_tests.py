@@ -65,15 +65,21 @@ def read_durations(root):
 
 
 # JOBS
+def required(name):
+    """A command or option list that make exports, split into words."""
+    words = shlex.split(os.environ.get(name, ""))
+    if not words:
+        sys.exit(f"run_tests: {name} is not set; run through make")
+    return words
+
+
 def unit_jobs(root, sim):
     return [Job(f"unit_{tb.parent.name}", sim + ["-f", str(tb.relative_to(root)), "--top", "tb"],
                 "unit") for tb in sorted((root / "dv" / "unit").glob("*/tb.f"))]
 
 
 def verilator_unit_jobs(root, build, seed):
-    flags = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
-    if not flags:
-        sys.exit("run_tests: VERILATOR_FLAGS is not set; run through make")
+    flags = required("VERILATOR_FLAGS")
     plusargs = [f"+verilator+seed+{seed}"] if seed is not None else []
     jobs = []
     for tb in sorted((root / "dv" / "unit").glob("*/tb.f")):
@@ -88,9 +94,7 @@ def verilator_unit_jobs(root, build, seed):
 
 def top_jobs(sim, rows):
     build = os.environ.get("BUILD", "build")
-    sim_seed = shlex.split(os.environ.get("SIM_SEED", ""))
-    if not sim_seed:
-        sys.exit("run_tests: SIM_SEED is not set; run through make")
+    sim_seed = required("SIM_SEED")
     jobs = []
     for row in rows:
         test, seed = row[0], (row[1] if len(row) > 1 else "1")
@@ -246,9 +250,7 @@ def select(args, root, build):
                      "for the top")
         jobs = verilator_unit_jobs(root, build, args.seed)
     else:
-        sim = shlex.split(os.environ.get("SIM_RUN", ""))
-        if not sim:
-            sys.exit("run_tests: SIM_RUN is not set; run through make")
+        sim = required("SIM_RUN")
         tops = read_list(root, args.list)
         measured = read_list(root, MEASURE_LIST) + read_list(root, RECONFIG_LIST)
         if args.measure:
