@@ -115,14 +115,10 @@ def run(job, root, data, log, timeout):
     start = time.time()
     data.unlink(missing_ok=True)
     code, output = run_logged(argv + [f"+verilator+coverage+file+{data}"], root, log, timeout)
-    if kind == "unit":
-        summaries = run_tests.UNIT_SUMMARY.findall(output)
-        ok = (code == 0 and bool(summaries) and int(summaries[-1][1]) == 0
-              and int(summaries[-1][0]) > 0)
-    else:
-        test = name.split("@", 1)[0]
-        ok = (code == 0 and f"TEST {test} PASSED" in output
-              and f"TEST {test} FAILED" not in output and "%Error" not in output)
+    # Both kinds run in Verilator here, so an error report fails a top-level test as well.
+    verdict_kind = "vunit" if kind == "unit" else "top"
+    ok = run_tests.passed(run_tests.Job(name, argv, verdict_kind), code, output)
+    ok = ok and "%Error" not in output
     if not ok:
         data.unlink(missing_ok=True)
     elif not data.exists():
