@@ -2033,7 +2033,7 @@ Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_iss
 Time and plan
 ~~~~~~~~~~~~~
 
-The first ``.ci/run`` with the CI forms, on a clean clone of this tree with an empty HOME and no other load on the developers' machine, passed in 1,407 s (23 min 27 s). Lint and synthesis lint took about 19 s, and the runner 1,388 s on eight slots for the 129 tests and the four steps: the proofs 166 s, the servo model 3 s, the coverage subset 707 s and the mutants 563 s. The plan below, made before that run from processor times on a loaded machine, was about 540 s high. ``dv/tests/test_durations.txt`` is now written from this run.
+The first ``.ci/run`` with the CI forms, on a clean clone of this tree with an empty HOME and no other load on the developers' machine, passed in 1,407 s (23 min 27 s). Lint and synthesis lint took about 19 s, and the runner 1,388 s on eight slots for the 129 tests and the four steps: the proofs 166 s, the servo model 3 s, the coverage subset 707 s and the mutants 563 s. The plan below, made before that run from processor times on a loaded machine, was about 540 s high. ``dv/tests/test_durations.txt`` is now written from this run. The next ``.ci/run``, on this tree with the durations table of that run, passed in 1,298 s, with the runner at 1,280 s (the coverage subset 663 s, the mutants 508 s and the proofs 165 s).
 
 Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
 
