@@ -7,9 +7,9 @@ reach
 originator: mode bmc
 once_per_port: mode bmc
 reach: mode cover
-originator: depth 15
-once_per_port: depth 15
-reach: depth 13
+originator: depth 21
+once_per_port: depth 22
+reach: depth 14
 reach: vcd off
 multiclock off
 

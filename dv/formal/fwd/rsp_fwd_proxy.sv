@@ -1,4 +1,4 @@
-// Proof stand-in for the proxy node table: the same record pipeline, with free lookup results.
+// Proof stand-in for the proxy node table: the real record handshake at a free phase, with free lookup results.
 module rsp_fwd_proxy
   import rsp_pkg::*;
   import rsp_fwd_pkg::*;
@@ -32,6 +32,7 @@ module rsp_fwd_proxy
   // These are left undriven and the proof script gives them a free value every cycle. Every
   // answer the real table could give is allowed, so a safety property proved here holds for
   // the real table.
+  logic               free_take;
   logic               free_src;
   logic               free_dst;
   proxy_view_t        free_view;
@@ -42,43 +43,46 @@ module rsp_fwd_proxy
   logic        [47:0] free_walk_addr;
 
   // LOOKUP PIPELINE
-  logic               s1_valid;
-  rec_t               s1_rec;
-  logic               s2_valid;
-  rec_t               s2_rec;
-  logic               s2_move;
+  // The real table is ready only in slot 0, so at most once in four cycles, and offers the
+  // record four cycles after it took it. Here the ready comes in any cycle that free_take
+  // picks, at least four cycles after the one before. This also covers the real phase.
+  logic        [ 1:0] since_ready;
+  logic               look_valid;
+  logic               look_done;
+  rec_t               look_rec;
 
-  assign s2_move  = !s2_valid || out_ready;
-  assign in_ready = !s1_valid || s2_move;
+  assign look_done = since_ready == 2'd3;
+  assign in_ready  = free_take && look_done && (!look_valid || out_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      since_ready <= 2'd3;
+      look_valid  <= 1'b0;
     end else begin
       if (in_ready) begin
-        s1_valid <= in_valid;
+        since_ready <= '0;
+      end else if (!look_done) begin
+        since_ready <= since_ready + 1'b1;
       end
-      if (s2_move) begin
-        s2_valid <= s1_valid;
+      if (in_ready) begin
+        look_valid <= in_valid;
+      end else if (out_valid && out_ready) begin
+        look_valid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_ready) begin
-      s1_rec <= in_rec;
-    end
-    if (s2_move) begin
-      s2_rec <= s1_rec;
-      s2_rec.proxy_src <= !s1_rec.last && free_src;
-      s2_rec.proxy_dst <= !s1_rec.last && free_dst;
+      look_rec           <= in_rec;
+      look_rec.proxy_src <= !in_rec.last && free_src;
+      look_rec.proxy_dst <= !in_rec.last && free_dst;
     end
   end
 
-  assign out_valid = s2_valid;
-  assign out_rec   = s2_rec;
-  assign busy      = s1_valid || s2_valid;
+  assign out_valid = look_valid && look_done;
+  assign out_rec   = look_rec;
+  assign busy      = look_valid;
 
   // REGISTER ACCESS AND WALK
   always_ff @(posedge clk) begin
