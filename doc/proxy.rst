@@ -125,7 +125,7 @@ The supervision generator reads the table through the ``walk`` modport. It prese
 Checks and test
 ---------------
 
-``rsp_fwd_proxy_chk`` asserts that a held output record is stable, that a record is taken in every slot 0 while the output is taken, that end records carry no hit, that no address and pair is valid in two ways, that every valid entry sits in the set of its address, that a clear leaves no valid entry of its pair in the next cycle, that every overflow is also a learn miss, that no learn arrives while the queue is full, and that the tick that runs ahead is never more than one tick ahead. The checker keeps its own copy of the addresses from the write port, since the table holds them in RAM.
+``rsp_fwd_proxy_chk`` asserts that a held output record is stable, that a record is taken in every slot 0 while the output is taken, that the table is ready at most once in four cycles, that a record taken is offered four cycles later, that a record is taken only while the table is empty or its output is taken, that end records carry no hit, that no address and pair is valid in two ways, that every valid entry sits in the set of its address, that a clear leaves no valid entry of its pair in the next cycle, that every overflow is also a learn miss, that no learn arrives while the queue is full, and that the tick that runs ahead is never more than one tick ahead. The checker keeps its own copy of the addresses from the write port, since the table holds them in RAM. The three handshake rules are also what the forwarding proof's stand-in for the table keeps to (Verification, section Formal proofs).
 
 The unit testbench (``dv/unit/proxy``, run by ``make test-unit``) keeps its own table, written from the rules of the interface specification and the slot order above, with its own hash, and runs the table with a tick of 2^6 cycles. It drives random header and end records with random backpressure, learns from a pool of addresses of which two thirds fall into five sets so that those sets overflow, and mixes in pair, entry and full clears and mode changes on random ports. Learns are given only while its model of the queue holds fewer than three, so the queue is taken to its bound. Every output record is compared with its input, and both hit bits are compared exactly unless the reference table changed for that address while the record was in the pipeline. It then checks the record rate (750 records in 3,000 cycles), walks every entry through the register view after each kind of clear and after a mode change of port 5, and ages 40 entries with a forget time of three ticks while one address is refreshed. After each of those walks it reads every entry through the supervision walk port as well, one index per cycle. A directed part learns two addresses for pair 0 and looks up a unicast between them on port 4 (both hits), on port 5 (no hit) and on port 4 after a clear of pair 0 (no hit). The reference follows the scrubber's order of sets and slots as well, so lookups and learns that meet an entry near its expiry are compared exactly. The learn miss and overflow events are compared with the reference counts at the end.
 

@@ -1,10 +1,11 @@
-// Assertions on the proxy node table: record hold, record rate, unique entries, clears and learn queue.
+// Assertions on the proxy node table: record hold, record rate and latency, unique entries, clears and learn queue.
 module rsp_fwd_proxy_chk
   import rsp_pkg::*;
   import rsp_fwd_pkg::*;
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     in_valid,
     input logic                     in_ready,
     input logic                     out_valid,
     input logic                     out_ready,
@@ -93,6 +94,20 @@ module rsp_fwd_proxy_chk
   a_record_rate :
   assert property (@(posedge clk) disable iff (!rst_n) out_ready && slot == 2'd0 |-> in_ready);
 
+  // The forwarding proof's stand-in for the table keeps to these three, at a free phase.
+  // The sampled reset is part of the first two, because the table is ready in every cycle
+  // of a reset, and a reset released at a clock edge is already high when its last cycle
+  // is checked.
+  a_ready_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_ready |=> !in_ready [* 3]);
+
+  a_lookup_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && in_valid && in_ready |=> !out_valid [* 3] ##1 out_valid);
+
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready && busy |-> out_valid && out_ready);
+
   a_busy_with_output :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> busy);
 
@@ -135,6 +150,7 @@ endmodule
 bind rsp_fwd_proxy rsp_fwd_proxy_chk u_proxy_chk (
     .clk        (clk),
     .rst_n      (rst_n),
+    .in_valid   (in_valid),
     .in_ready   (in_ready),
     .out_valid  (out_valid),
     .out_ready  (out_ready),
