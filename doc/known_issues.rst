@@ -53,9 +53,9 @@ Weaknesses
    * - The metadata word of a generated Pdelay_Resp holds the low 48 bits of the request's residence time, and its PTP receive time is zero.
      - The unit keeps only the 48 bits the rewriter uses. The PTP record that the host classifier writes for the frame is therefore meaningless, and no PTP unit may use records of port 6 generator frames.
    * - The formal proofs of the host-once rule of duplicate discard, of forwarding and of the queues are bounded, not complete. They run at small sizes, and the duplicate-table and queue runs restrict keys and egress ports.
-     - Induction closes only for the commit logic and the duplicate table's first-copy rule. The others need invariants that are not written: a bound on the age of every stored entry over the walk's period, the queues' linked lists, and the frame contexts and parked decisions of forwarding. abc pdr ran 720 s on the queue and forwarding harnesses without a result. The bounded runs grow too slow past the depths given in the verification document, section Formal proofs.
+     - Induction closes only for the commit logic and the duplicate table's first-copy rule. The others need invariants that are not written: a bound on the age of every stored entry over the walk's period, the queues' linked lists, and the frame contexts and parked decisions of forwarding. abc pdr ran 720 s on the queue and forwarding harnesses without a result. The bounded runs grow too slow past the depths given in the verification document, section Formal proofs. The proxy node table passes one record in four cycles, so the forwarding runs of 21 and 22 cycles let at most four and five records through it.
    * - The forwarding and duplicate-table proofs read stand-ins for the proxy node table and the set hash, so they say nothing about the lookup results of the real table or the spread of the real hash.
-     - The stand-ins allow every result of the modules they replace, so the safety properties proved with them hold for the real modules. The table's own rules rest on its unit testbench and bound checker.
+     - The stand-ins allow every result of the modules they replace, so the safety properties proved with them hold for the real modules. The stand-in for the proxy node table takes records at the table's rate and latency, at any phase, and the table's checker asserts both on the real table in simulation. The table's own rules rest on its unit testbench and bound checker.
    * - The queue proof ``queue:once`` is bounded at 15 cycles, of which the first five hold the reset and the pool initialization.
      - A run to 16 cycles took 240 s alone on a loaded machine. Beside the simulations of ``make ci`` the proofs run more than four times slower, which would put it past its 900 s limit.
    * - The forwarding proof uses a duplicate table reduced to its response rules, so it shows no copy goes twice out one port for one buffered frame, not across the copies of one frame that arrive on both ring ports.
@@ -76,8 +76,6 @@ Weaknesses
      - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). The testbench had places where a process read a count, or waited for a clock edge, in the same time step as the process that changed it or the clock, in an order the language leaves open: ``ring_drain``, ``wait_quiet``, the waits of the PHY models, host ports and PTP peer, the first edge of a host frame, the first falling edge of an APB transfer and the probe's ``host_send``. They now read the counts as they stood before the time step and take the first edge after it. With that change two clones of the testbench ran ``quadbox_commit`` seed 1 with identical stimulus logs and pcap files, and both passed. Both clones ran on one build of the simulator, whose order was fixed before the change too, so the comparison cannot show which of those places, if any, caused the earlier run, and its cause is still not known. Tests that wait for a clock edge of their own right after a delay were not changed.
    * - The step of the first acquisition adds the PTP time that passed between the Sync's receipt and the step, so a slew running then (only possible with ``STEP`` clear at the first Sync, or a software slew before acquisition) moves the stepped time by what the slew added in that span.
      - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
-   * - The forwarding proof's stand-in for the proxy node table takes a record in every cycle, while the table in RAM takes one in every fourth cycle, so the proof does not cover forwarding waiting on the table.
-     - The stand-in was written for the table in flops and was not changed when the table moved into RAM.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.

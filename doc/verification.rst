@@ -1267,7 +1267,7 @@ Abstractions
 
 Two harnesses read a stand-in module from their own folder in place of a unit file. A stand-in has the module name and ports of the unit file and leaves some signals undriven, and the harness's proof script turns those signals into free values with ``setundef`` before ``prep``. Each stand-in allows every behaviour of the module it replaces, so a safety property proved with it also holds for the real module. A property that fails with a stand-in may still hold for the real module, and such a counterexample must be checked against it.
 
-* ``fv_fwd`` reads a stand-in for the proxy node table (``rsp_fwd_proxy``). It keeps the two-stage record pipeline of the real table, with the same handshake and latency, and sets ``proxy_src`` and ``proxy_dst`` of a header record from values that are free in every cycle. The register view, the learn events and the supervision walk outputs are free as well. The harness sends no interlink records, so the real table never learns, and its 128 entries of 48-bit addresses in flops only made the model large. Any value the real table could give is allowed, so a safety property proved with the stand-in holds for the real table.
+* ``fv_fwd`` reads a stand-in for the proxy node table (``rsp_fwd_proxy``). It keeps the record handshake of the table in RAM but not its slots. The stand-in is ready in the cycles that a free input picks, but never within three cycles after its last ready, and only when no record is inside or the one at its output is taken in that cycle. A record it takes is offered four cycles later and held until it is taken, as in the real table. The real table is ready in slot 0 only, which is one choice of the free input, so the stand-in also covers waiting on the table at any phase. ``proxy_src`` and ``proxy_dst`` of a header record are free values taken with the record, and the register view, the learn events and the supervision walk outputs are free as well. The harness sends no interlink records, so the real table never learns, and its RAMs and 128 valid and pair bits would only make the model large. The table's checker asserts the three rules of the handshake on the real table (``a_ready_spacing``, ``a_lookup_latency``, ``a_one_in_flight``), so a change of the table that breaks them fails its unit testbench and the top-level tests.
 * ``fv_dupdisc`` reads a stand-in for the set hash (``rsp_dupdisc_hash``). Each way's set index is looked up in a table of eight set indices, indexed by the three lowest key bits, whose contents are a free constant per way. The harness holds every higher key bit at the followed key's value, so on the keys it offers the real H3 hash of each way is one of these tables, and a safety property proved with the stand-in holds for the real hash. The stand-in drops the XOR tree over every key bit from each request.
 
 Proofs
@@ -1275,9 +1275,11 @@ Proofs
 
 A bounded proof with depth N checks every run of N cycles from reset, and the first cycle holds the reset. An induction proof holds for every reachable state. The commit logic and the first-copy rule of the duplicate table are proved by k-induction, and the other properties only up to the depths given.
 
-The depths were set by an earlier time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. ``fwd:originator`` and ``fwd:once_per_port`` went from 13 to 15 cycles, because at 13 the planted fault of ``fwd:once_per_port`` no longer made its task fail. It first shows in cycle 15 after reset. ``queue:once`` was lowered from 16 to 13 cycles with ABC, because the last steps no longer finished in time. It now runs 15 cycles with Bitwuzla, which took 33 s on a loaded machine, where 16 cycles took 240 s. Its planted fault shows in cycle 13.
+The depths were set by an earlier time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. ``queue:once`` was lowered from 16 to 13 cycles with ABC, because the last steps no longer finished in time. It now runs 15 cycles with Bitwuzla, which took 33 s on a loaded machine, where 16 cycles took 240 s. Its planted fault shows in cycle 13.
 
-We tried Bitwuzla on the slower tasks and use it where it was faster: the first-copy induction, ``queue:once`` and the forwarding cover. On ``fwd:once_per_port`` it took 194 s, against 89 s to 188 s with ABC in our runs, so the bounded forwarding and host-once tasks keep ABC. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. Its 54 steps of ``queue:drained`` took 206 s with three tasks at once on a loaded machine.
+The forwarding depths were set again when the stand-in for the proxy node table took the table's rate of one record in four cycles. Both planted forwarding faults then first showed in cycle 17 after reset, where the fault of ``fwd:once_per_port`` had shown in cycle 15, and fewer records fit into a run of a given length, so every step cost less. At depth 17 each task took 45 s in ``sby`` runs by hand, two at once, on a machine loaded about 18 on eight cores. We raised the depths as far as the tasks stayed near the 89 s to 188 s of the earlier stand-in's runs: ``fwd:originator`` to 21 cycles and ``fwd:once_per_port`` to 22. Each step past 19 cycles took about three times the one before. In ABC runs by hand on the same models, with the machine loaded about 40 to 50, the first 21 cycles of ``fwd:originator`` took 94 s and cycle 22 had not finished four minutes later, and the 22 cycles of ``fwd:once_per_port`` took 102 s. At the table's rate at most four records leave the table in 21 cycles and five in 22. ``fwd:reach`` went from 13 to 14 cycles, because two copies of the watched frame are now first reached in cycle 14.
+
+We tried Bitwuzla on the slower tasks and use it where it was faster: the first-copy induction, ``queue:once`` and the forwarding cover. On ``fwd:once_per_port`` with the earlier stand-in it took 194 s, against 89 s to 188 s with ABC in our runs, so the bounded forwarding and host-once tasks keep ABC. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. Its 54 steps of ``queue:drained`` took 206 s with three tasks at once on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1293,49 +1295,49 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
      - ``p_first_copy_kept``
      - ``a_first_copy_kept``
      - induction, k = 3
-     - pass, 40 s
+     - pass, 41 s
    * - the host is granted a key at most once within the forget time, unless an eviction, a sweep of another epoch or a request of another epoch of its domain intervened
      - ``rsp_dupdisc``
      - ``p_host_once``
      - ``a_host_once``
      - bounded, depth 18
-     - pass, 29 s
+     - pass, 39 s
    * - no copy of a frame goes back out its ingress port, and a ring frame from this node gets no ring copy
      - ``rsp_fwd``
      - ``p_not_to_ingress``, ``p_not_back_on_ring``
      - ``a_never_ingress``, ``a_never_originator``
-     - bounded, depth 15
-     - pass, 106 s
+     - bounded, depth 21
+     - pass, 118 s
    * - no frame is queued twice for one egress port
      - ``rsp_fwd``
      - ``p_once_per_port``
      - ``a_once_per_port``
-     - bounded, depth 15
-     - pass, 163 s
+     - bounded, depth 22
+     - pass, 194 s
    * - a port copies its set only when its receive side is not busy
      - ``rsp_csr_commit``
      - ``p_copy_at_boundary``
      - ``a_copy_when_idle``
      - induction
-     - pass, 4 s
+     - pass, 3 s
    * - the active set changes only when the index flips, and then to the whole shadow set (for a commit named before the copy) or to the whole previous active set (a round copy), the epoch aside
      - ``rsp_csr_commit``
      - ``p_whole_set``, ``p_active_held``
      - ``a_whole_set``, ``a_active_held``
      - induction
-     - pass, 7 s
+     - pass, 5 s
    * - a set is never written while a frame that started under it is in flight
      - ``rsp_csr_commit``
      - ``p_frame_set_held``, ``p_frame_set_held_1``
      - ``a_frame_set_held``
      - induction
-     - pass, 5 s
+     - pass, 4 s
    * - a port named by ``COMMIT`` stays pending until a copy that began after the write
      - ``rsp_csr_commit``
      - ``p_commit_kept``
      - ``a_commit_kept``
      - induction
-     - pass, 5 s
+     - pass, 3 s
    * - a queued copy leaves at most once, only after it came in, and only at its own egress
      - ``rsp_queue``
      - ``p_taken_once``, ``p_taken_at_egress``
@@ -1347,11 +1349,11 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
      - ``p_nothing_lost``
      - none
      - bounded, depth 54
-     - pass, 182 s
+     - pass, 208 s
 
 The duplicate-table tasks also assert that at most four requests are outstanding and that no response comes without a request. Each harness also has a cover task (``reach``) that must reach a case where the property bites: a second host grant offered for a live key, two copies queued for the watched frame, a shadow copy that changes the node address, a watched copy taken several cycles after it came in. The induction proofs of the commit logic hold with two helper assertions, which are proved with them: the harness's pending bit of the watched port follows the design's user pending bit, and a frame in flight under the previous set keeps the port retiring.
 
-The table gives the results of one run of ``make formal`` on this tree, three tasks at once. The four cover tasks were reached (in 7 s, 60 s, 4 s and 54 s), the six planted faults each made their task fail, and the whole run took 322 s on a machine that other jobs kept loaded.
+The table gives the results of one run of ``make formal FORMAL_JOBS=2`` on this tree, two tasks at once. The four cover tasks were reached (in 5 s, 72 s, 3 s and 44 s), the six planted faults each made their task fail, and the whole run took 480 s on a machine that other jobs kept loaded about 45 on eight cores. In a run of ``make formal ONLY=fwd FORMAL_JOBS=2`` just before it, ``fwd:originator`` took 139 s, ``fwd:once_per_port`` 138 s and ``fwd:reach`` 68 s, and both planted forwarding faults failed their tasks. ``make ci`` has not run since the forwarding depths were raised.
 
 Induction
 ~~~~~~~~~
@@ -1372,7 +1374,7 @@ The other properties stay bounded:
 
 * ``dupdisc:host_once`` needs, besides the helpers above, that the watched entry stays in its way with the host bit firm and a stamp that follows the harness's age count, and that no other copy of the key is live. The last holds because the walk removes every expired entry before the age clock wraps. That is a bound over the walk's period rather than a fact of one state, and we have not written it as an invariant.
 * ``queue:once`` needs the invariants of the linked lists: every pool entry lies in exactly one list, in the free list or in the allocation register, the next RAM links each list from its head to its tail, and every presented or pending entry is the head of its list. ``abc pdr`` on the harness without helpers ran for 720 s and reached frame 10 without a result.
-* ``fwd:originator`` and ``fwd:once_per_port`` need invariants over the frame contexts, the parked decisions and the requests waiting for the duplicate table. ``abc pdr`` on ``fwd:once_per_port`` ran for 720 s and reached frame 9 without a result.
+* ``fwd:originator`` and ``fwd:once_per_port`` need invariants over the frame contexts, the parked decisions and the requests waiting for the duplicate table. ``abc pdr`` on ``fwd:once_per_port`` with the earlier stand-in ran for 720 s and reached frame 9 without a result.
 * ``queue:drained`` bounds the time to drain after the last enqueue, which a bounded run states directly.
 
 Findings
