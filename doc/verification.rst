@@ -1277,7 +1277,7 @@ A bounded proof with depth N checks every run of N cycles from reset, and the fi
 
 The depths were set by an earlier time limit of 420 s per task with several tasks running at once on a loaded machine. Each step of a bounded run costs several times the one before it near these depths. ``queue:once`` was lowered from 16 to 13 cycles with ABC, because the last steps no longer finished in time. It now runs 15 cycles with Bitwuzla, which took 33 s on a loaded machine, where 16 cycles took 240 s. Its planted fault shows in cycle 13.
 
-The forwarding depths were set again when the stand-in for the proxy node table took the table's rate of one record in four cycles. Both planted forwarding faults then first showed in cycle 17 after reset, where the fault of ``fwd:once_per_port`` had shown in cycle 15, and fewer records fit into a run of a given length, so every step cost less. At depth 17 each task took 45 s in ``sby`` runs by hand, two at once, on a machine loaded about 18 on eight cores. We raised the depths as far as the tasks stayed near the 89 s to 188 s of the earlier stand-in's runs: ``fwd:originator`` to 21 cycles and ``fwd:once_per_port`` to 22. Each step past 19 cycles took about three times the one before. In ABC runs by hand on the same models, with the machine loaded about 40 to 50, the first 21 cycles of ``fwd:originator`` took 94 s and cycle 22 had not finished four minutes later, and the 22 cycles of ``fwd:once_per_port`` took 102 s. At the table's rate at most four records leave the table in 21 cycles and five in 22. ``fwd:reach`` went from 13 to 14 cycles, because two copies of the watched frame are now first reached in cycle 14.
+The forwarding depths were set again when the stand-in for the proxy node table took the table's rate of one record in four cycles. Both planted forwarding faults then first showed in cycle 17 after reset, where the fault of ``fwd:once_per_port`` had shown in cycle 15, and fewer records fit into a run of a given length, so every step cost less. At depth 17 each task took 45 s in ``sby`` runs by hand, two at once, on a machine loaded about 18 on eight cores. We raised the depths as far as the tasks stayed near the 89 s to 188 s of the earlier stand-in's runs: ``fwd:originator`` to 21 cycles and ``fwd:once_per_port`` to 22. Each step past 19 cycles took about three times the one before. In ABC runs by hand on the same models, with the machine loaded about 40 to 50, the first 21 cycles of ``fwd:originator`` took 94 s and cycle 22 had not finished four minutes later, and the 22 cycles of ``fwd:once_per_port`` took 102 s. At the table's rate at most four records leave the table in 21 cycles and five in 22. ``fwd:reach`` went from 13 to 14 cycles, because two copies of the watched frame are now first reached in cycle 14. For one run by hand we made that cover also ask for an earlier record that the stand-in had kept waiting while it was empty, and it was reached in cycle 14 as well.
 
 We tried Bitwuzla on the slower tasks and use it where it was faster: the first-copy induction, ``queue:once`` and the forwarding cover. On ``fwd:once_per_port`` with the earlier stand-in it took 194 s, against 89 s to 188 s with ABC in our runs, so the bounded forwarding and host-once tasks keep ABC. The cover task ``fwd:reach`` searches with Bitwuzla and keeps its trace in the Yosys witness format only (``vcd off``). On a loaded machine Yices took 374 s to reach it, where Bitwuzla took 36 s and writing the VCD trace another two minutes. Its 54 steps of ``queue:drained`` took 206 s with three tasks at once on a loaded machine.
 
