@@ -73,9 +73,11 @@ test-top:
 	python3 dv/run_tests.py --top
 
 # The full forms of the tests that CI runs shortened, outside CI
+# TEST_TIMEOUT raises the runner's wall-clock limit per test on a loaded machine.
 FULL_LIST := dv/tests/cases/top_full.txt
+TEST_TIMEOUT ?= 1800
 test-full:
-	python3 dv/run_tests.py --top --list $(FULL_LIST)
+	python3 dv/run_tests.py --top --list $(FULL_LIST) --timeout $(TEST_TIMEOUT)
 
 # One or more tests by name: make test-only ONLY="unit_tc ring_sync"
 # LIST=$(FULL_LIST) takes the full form of a test that CI runs shortened.
