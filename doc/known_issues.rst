@@ -81,7 +81,7 @@ Weaknesses
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
-     - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them.
+     - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -122 ps on them (``gmii_tx_rst_n[3]`` in ``make synth`` of this tree). Its worst core path is -32.8 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
      - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, with +299.2 ps on the core clock at WC, and the peer delay unit alone met it with +342.4 ps.
    * - The fast-corner Liberty of the XOR and XNOR cells has an unconditional arc group that the slow-corner Liberty lacks, and layout timing drops it at BC.
@@ -103,6 +103,4 @@ Weaknesses
    * - ``ptp_clock_id`` checks no peer delay frame in the 2 µs after a clock identity commit.
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
-     - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form of ``make test-full`` runs twice as many intervals against a minimum of four.
-   * - ``make test-full`` has not been run as a whole. Nine full forms (``quadbox_ring``, ``quadbox_r4``, ``quadbox_sync``, ``gen_two_step``, ``commit_rx_other_copy``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``, ``ring_host_traffic`` and ``ring_link_break``) have not run since their tests took count plusargs.
-     - Without a plusarg these tests take the same code path as before, and their full forms passed then. A release needs ``make test-full`` to pass.
+     - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form runs twice as many intervals against a minimum of four, and in the last ``make test-full`` it sent five Announces and 14 Syncs per port against minimums of four and ten.

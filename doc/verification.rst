@@ -2012,6 +2012,117 @@ These long tests keep their full length in CI:
 - ``review_corrupt_copy``, ``review_short_loop``, ``sup_ring``, ``ring_bad_fcs_cut``, ``ring_own_sole``, ``step_timeouts`` and ``dup_seq_wrap``, whose time goes into the start of the ring, the drains and fixed waits (the step converter's hold ticks in ``step_timeouts``), not into a count of frames or rounds.
 - ``step_ring`` and ``ring_two_step``, whose forms with half their rounds or Syncs took 93 % and 101 % of the processor time of their full forms under the same load.
 
+Full forms of long tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-full`` runs the 25 rows of ``dv/tests/cases/top_full.txt`` through the same runner, which keeps ``NPROC`` slots busy with them, longest first by the durations table. On a machine shared with other work a full form can take longer than the 1,800 s limit of CI, so ``TEST_TIMEOUT`` sets the limit per test in seconds. The pcap checks need tshark, which ``.ci/run`` installs and ``make test-full`` does not.
+
+We ran ``make test-full NPROC=3 TEST_TIMEOUT=7200`` from an empty simulator cache while other simulations and layout jobs kept the machine's one-minute load average between 15 and 56 on eight cores (36 to 52 for most of the run). All 25 tests passed, and the runner closed with ``25 passed, 0 failed`` after 2,202 s of wall time on three slots. The tests took 6,539 s of wall time and 6,554 processor-seconds together. The longest was ``quadbox_commit`` at 617 s, well inside the limit. The nine full forms that had not run since their tests took count plusargs (``quadbox_ring``, ``quadbox_r4``, ``quadbox_sync``, ``gen_two_step``, ``commit_rx_other_copy``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``, ``ring_host_traffic`` and ``ring_link_break``) all passed, and no test log holds a count plusarg note.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall (s)
+     - Processor (s)
+   * - ``bmc_ring@1``
+     - 288
+     - 330
+   * - ``quadbox_r4@1``
+     - 374
+     - 415
+   * - ``quadbox_gm@1``
+     - 452
+     - 483
+   * - ``pdelay_ring@1``
+     - 227
+     - 195
+   * - ``bmc_redbox_gm_prp@1``
+     - 313
+     - 284
+   * - ``step_interlink@1``
+     - 229
+     - 255
+   * - ``dup_close_copies@1``
+     - 240
+     - 266
+   * - ``quadbox_commit@1``
+     - 617
+     - 586
+   * - ``gen_two_step_slave@1``
+     - 321
+     - 283
+   * - ``ring_link_break@3``
+     - 164
+     - 140
+   * - ``gen_two_step@1``
+     - 453
+     - 406
+   * - ``quadbox_r3@1``
+     - 424
+     - 469
+   * - ``quadbox_sync@1``
+     - 403
+     - 439
+   * - ``prp_pair_model@1``
+     - 172
+     - 138
+   * - ``redbox_prp_pair@1``
+     - 241
+     - 189
+   * - ``quadbox_ring@1``
+     - 549
+     - 546
+   * - ``ring_host_traffic@1``
+     - 128
+     - 129
+   * - ``ring_sync@1``
+     - 117
+     - 121
+   * - ``commit_every_rx_cycle@1``
+     - 84
+     - 94
+   * - ``redbox_r2_sv@1``
+     - 123
+     - 148
+   * - ``bmc_redbox_gm@1``
+     - 277
+     - 297
+   * - ``commit_tx_cut_256@1``
+     - 88
+     - 91
+   * - ``commit_every_tx_cycle@1``
+     - 91
+     - 87
+   * - ``commit_rx_other_copy@1``
+     - 95
+     - 92
+   * - ``commit_every_tx_cycle_256@1``
+     - 69
+     - 71
+
+The runner named ten jobs that took half again as long as ``dv/tests/test_durations.txt`` lists: six QuadBox tests, ``gen_two_step``, ``gen_two_step_slave``, ``bmc_redbox_gm`` and ``redbox_prp_pair``. The table holds the CI forms on a quiet machine, so it was not rewritten from this run.
+
+A first start of the same run was stopped after eight tests had ended. Six of them (``bmc_ring``, ``quadbox_r4``, ``quadbox_gm``, ``bmc_redbox_gm_prp``, ``pdelay_ring`` and ``step_interlink``) failed on ``check_pcap: tshark not found``, because tshark was not yet installed on the machine when they ended. The pcap check was the only error in each, and all six passed in the run above.
+
+The full forms reported these figures in the same run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+   * - ``bmc_ring``
+     - Node 2 sent 14 Syncs and 5 Announces to every port in 150 µs, against minimums of 10 and 4.
+   * - ``quadbox_ring``
+     - 118 frames were counted at every host with no wrong count, and the box had 349 copies required and 11 optional.
+   * - ``quadbox_r4``
+     - 156 frames were counted at every host with no wrong count.
+   * - ``quadbox_sync``
+     - The transparent-clock error was at most 2.0 ns over 308 hops of Syncs without a VLAN tag and 176 hops of Syncs with one.
+   * - ``gen_two_step``
+     - The worst slave offset was 3.87 ns in one-step and 4.10 ns in two-step mode, with 48 two-step samples per slave.
+
 Order
 ~~~~~
 
@@ -2028,7 +2139,7 @@ The same script plans a run from the table (``--plan SLOTS``, with ``--step NAME
 Failures and limits
 ~~~~~~~~~~~~~~~~~~~
 
-Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. Every job runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
+Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_issues.txt`` is reported and does not fail the run, and a step has no such list. A job that cannot be started (a missing simulator, for example) counts as failed, and the runner then exits with code 2 rather than 1, so that the mutant runner never takes it for a test that ran and caught its mutant. A test is ended after 1,800 s of wall time (``TEST_TIMEOUT`` in ``make test-full``) and a step after 5,400 s, and either then fails. The step limit holds the mutant step, whose longest proof (row 44) took up to about 2,400 s on a loaded machine. Every job runs in its own process group, and the whole group is ended. The runner prints a step's output when the step ends, so the proof and mutant tables appear in the CI log, and keeps it in ``build/ci/NAME.log``.
 
 Time and plan
 ~~~~~~~~~~~~~
@@ -2105,7 +2216,7 @@ With that window in the model (section Reference model, Configuration changes), 
      - 144
      - 31
 
-The full forms of ``commit_every_rx_cycle``, ``commit_every_tx_cycle``, ``dup_close_copies``, ``prp_pair_model``, ``redbox_prp_pair``, ``redbox_r2_sv``, ``ring_sync`` and ``step_interlink`` ran after the change and passed (``make test-only LIST=dv/tests/cases/top_full.txt``), taking 1.4 to 4.2 times the processor time of their CI forms. The full forms of ``quadbox_r3`` and ``quadbox_commit`` passed before the change, whose code path without a plusarg is the same, and the other nine full forms were not run after it.
+The full forms of ``commit_every_rx_cycle``, ``commit_every_tx_cycle``, ``dup_close_copies``, ``prp_pair_model``, ``redbox_prp_pair``, ``redbox_r2_sv``, ``ring_sync`` and ``step_interlink`` ran after the change and passed (``make test-only LIST=dv/tests/cases/top_full.txt``), taking 1.4 to 4.2 times the processor time of their CI forms. The full forms of ``quadbox_r3`` and ``quadbox_commit`` passed before the change, whose code path without a plusarg is the same, and the other nine full forms were not run after it. All 19 passed later in a whole run of ``make test-full`` (section Full forms of long tests).
 
 The 19 tests took 5,746 s in the table before and 3,110 processor-seconds in their CI forms, and all tests together now take 9,899 slot-seconds of the table instead of 12,535. The QuadBox tests gained least, because starting and configuring seven switches and draining the network between phases cost the same whatever the frame count.
 
