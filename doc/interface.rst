@@ -900,7 +900,7 @@ The node has one clock identity, which software sets in the ``CLOCK`` registers 
 
 - Peer delay keeps the identity of each exchange from the tick that starts it, so the exchange completes against the identity of its Pdelay_Req, and the next exchange uses the new one (section Link delay). A Pdelay_Resp takes the identity in use when its frame starts.
 - The servo compares every record with the identity of the cycle in which it is taken. A two-step Sync that is pending across the change stays pending, and its Follow_Up completes it unless the Follow_Up itself carries the new identity.
-- The best-master unit compares the Announces taken from that cycle with the new identity and uses it in its own dataset from the next sweep. A grandmaster node reports the new identity in ``BMC_GM_HI`` and ``BMC_GM_LO`` from the next cycle.
+- The best-master unit compares the Announces taken from that cycle with the new identity and uses it in its own dataset from the next sweep. A grandmaster node reports the new identity in ``BMC_GM_HI`` and ``BMC_GM_LO`` from the next cycle and counts it in ``BMC_GM_CHANGES`` when it differs from the old one (section Best-master registers).
 - The generator takes the identity when it starts a round of Syncs (with their Follow_Ups) or of Announces, and keeps it for every frame of that round. A two-step Sync and its Follow_Up therefore always carry the same identity, and the round after the change carries the new one.
 
 Registers
