@@ -11,6 +11,7 @@
 //   ring = new(hops, seed)                    transparent-clock hops between a grandmaster and
 //   ring.transit_ns(n), ring.path_error_ns(h) a switch port, their delay and correction error
 //   model_bmc_key(...), rsp_model_bmc         the port states of the best-master rules
+//   bmc.in_use()                              grandmaster identity in use after bmc.decide()
 
 localparam int PTP_ANNOUNCE_BYTES = 64;
 localparam bit [15:0] ETH_PTP = 16'h88F7;
@@ -354,5 +355,13 @@ class rsp_model_bmc;
       for (int p = 0; p < 6; p++) if (ports[p]) state[p] = 2;
       grandmaster = ports != 0;
     end
+  endfunction
+
+  // Grandmaster identity in use after decide(). `own.gm_identity` stands for the node's clock
+  // identity, so a test that commits a new one sets it there.
+  function bit [63:0] in_use();
+    if (grandmaster) return own.gm_identity;
+    foreach (state[p]) if (state[p] == 3) return gm_id;
+    return '0;
   endfunction
 endclass

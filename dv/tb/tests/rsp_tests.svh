@@ -30,6 +30,7 @@
 `include "tests/quadbox_tests.svh"
 `include "tests/qb_clock_tests.svh"
 `include "tests/ptp_id_tests.svh"
+`include "tests/bmc_id_tests.svh"
 `include "tests/servo_reg_tests.svh"
 `include "tests/latency_quadbox_tests.svh"
 `include "tests/quadbox_return_tests.svh"
@@ -144,6 +145,7 @@ function automatic bit select_test(string name);
     "tc_accuracy_quadbox": rsp_tb_env::budget = 3_000_000;
     "quadbox_gm": rsp_tb_env::budget = 400_000;
     "ptp_clock_id": rsp_tb_env::budget = 400_000;
+    "bmc_gm_id_commit": rsp_tb_env::budget = 400_000;
     "pdelay_two_responders": rsp_tb_env::budget = 250_000;
     "servo_bad_origin": rsp_tb_env::budget = 150_000;
     "servo_time_set": rsp_tb_env::budget = 1_300_000;
@@ -270,6 +272,7 @@ task automatic run_test(string name);
     "tc_accuracy_quadbox": test_tc_accuracy_quadbox();
     "quadbox_gm": test_quadbox_gm();
     "ptp_clock_id": test_ptp_clock_id();
+    "bmc_gm_id_commit": test_bmc_gm_id_commit();
     "pdelay_two_responders": test_pdelay_two_responders();
     "servo_bad_origin": test_servo_bad_origin();
     "servo_time_set": test_servo_time_set();
