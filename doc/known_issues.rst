@@ -26,7 +26,9 @@ Missed targets
 Failing tests
 -------------
 
-``make pnr`` fails on the buffer unit and ``make pnr-top`` on the whole top, as listed above. No test of ``make test`` is known to fail, so ``dv/tests/known_issues.txt`` names none.
+``make pnr`` fails on the buffer unit and ``make pnr-top`` on the whole top, as listed above. In ``make test``, ``bmc_gm_id_commit`` fails, and ``dv/tests/known_issues.txt`` names it.
+
+``bmc_gm_id_commit`` fails at the loss of the grandmaster. When the grandmaster model on pair 0 stops, both ports of pair 0 stay SLAVE and ``BMC_GM`` keeps the model's identity until the node claims master, 92.3 µs after the last Announce at seed 1 (595.1 µs into the run) with a receipt timeout of 60 µs and a holdoff of 30 µs. The claim then adds one to ``BMC_GM_CHANGES`` (4 to 5). The best-master register description counts the change to zero at the loss and the claim apart, so once the model's entry has timed out ``BMC_GM`` should read zero with the count at 5, and the claim should bring it to 6. Seed 2 fails in the same way (claim 92.9 µs after the last Announce). Every clock identity commit of the test, as grandmaster and as slave, counts as the description gives.
 
 Weaknesses
 ----------
@@ -98,8 +100,6 @@ Weaknesses
      - Row 9 was taken out of the table while its line still existed, the next draw of the tagger took that line again as row 41, and row 9 was then put back with its old number. Both rows run.
    * - The generator's Announce and Sync frames carry portNumber 1 for pair 0 and 2 for pair 1, while the peer delay frames of GMII port p carry p + 1.
      - The generator sends one message to both ring ports of a pair, as a doubly attached clock does, so it names the pair. Whether IEC 62439-3 wants the number of one of the pair's ports instead is not checked.
-   * - While the node is grandmaster, a clock identity commit changes the grandmaster identity that the best-master unit reports and may count in ``BMC_GM_CHANGES``.
-     - Read from the design note, not tested, and the register table does not say whether such a change counts.
    * - ``ptp_clock_id`` checks no peer delay frame in the 2 µs after a clock identity commit.
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
