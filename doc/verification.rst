@@ -524,7 +524,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
 Ordinary clock tests
 --------------------
 
-These tests check the servo, the best-master unit and the PTP generator through the ports and registers alone. They live in ``dv/tb/tests/clock_tests.svh``, ``dv/tb/tests/bmc_tests.svh`` and ``dv/tb/tests/gm_tests.svh``. The clock network is modelled in ``rsp_model_clock.svh`` of the reference model: grandmaster models with a true time, transparent-clock hops with their own noise, Announce frames, the frames the generator must send, and the port states that the best-master rules give for a set of heard Announces.
+These tests check the servo, the best-master unit and the PTP generator through the ports and registers alone. They live in ``dv/tb/tests/clock_tests.svh``, ``dv/tb/tests/bmc_tests.svh``, ``dv/tb/tests/bmc_id_tests.svh`` and ``dv/tb/tests/gm_tests.svh``. The clock network is modelled in ``rsp_model_clock.svh`` of the reference model: grandmaster models with a true time, transparent-clock hops with their own noise, Announce frames, the frames the generator must send, and the port states that the best-master rules give for a set of heard Announces.
 
 Ring of transparent clocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -596,6 +596,10 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 1
      - A grandmaster on both ports of pair 0 is taken as the slave side. It stops, and eight backup masters send Announces in random order back to back on all four ring ports for 200 µs, then each one every 20 µs. No port may change state twice within the holdoff (``BMC_STATE`` read every 500 ns), the buckets must drop part of the storm, every Announce that came in must leave the other ring port, no drop counter may move, and the best backup must end as the grandmaster with both ports of pair 0 SLAVE.
      - Backup-master Announce storm (corner case of the requirements)
+   * - ``bmc_gm_id_commit``
+     - 1
+     - One node with no Announce heard becomes grandmaster on all six ports with a zero clock identity pair, so the EUI-64 of port 0's node address is in use, and ``BMC_GM_CHANGES`` must read 1. Commits of that identity and of zero must leave the count as it was, a commit of identity A must add exactly one and a second commit of A nothing, and a commit of zero while A is in use must add one. Each commit lands at a random point of the sweep period. After every commit ``BMC_GM`` must read the identity in use. While the node is grandmaster, every Sync and Announce that leaves a port from 3 µs after a change must carry the new identity as sourcePortIdentity and, in an Announce, as grandmasterIdentity, byte for byte, with at least four Syncs and two Announces per port in 60 µs and tshark reading the PTP fields. A grandmaster model (priority1 50) on pair 0 then makes both ports of pair 0 SLAVE, which must add one, and a commit of identity B while slave must add nothing. The model stops. Between the receipt timeout and the node's claim ``BMC_GM`` must read zero with one more change counted (read every 500 ns), and the claim with B must count one more and put B on the wire. The expected counts come from the rule of the register description and the identity in use of the reference model (``rsp_model_bmc::in_use``). The test fails on this design at the loss (Known issues, section Failing tests).
+     - Best-master registers, Clock identity
    * - ``bmc_ring``
      - 4
      - Pair 1 is a ring of four, and on pair 0 a grandmaster model (priority1 50) stands between node 3 and node 0. Every node must take both ports of pair 0 as slaves and the others as passive. The grandmaster stops. No node may claim master before the receipt timeout and the holdoff, less two sweeps, have passed since its last Announce. Node 2 (priority1 90, the best node) must become grandmaster, MASTER on all six ports, and the other nodes must take the states the model gives for node 2's Announces. Over 150 µs every Sync and Announce of node 2 must leave each of its six ports byte for byte as the generator description gives it (HSR-tagged on both ring ports of both pairs, untagged and padded on the interlinks, portNumber 1 to 4 by group), with consecutive sequenceIds that are the same on every port. tshark checks the message type, sequenceId, sourcePortIdentity, priority1 and the HSR tag of every one. No port changes state twice within the holdoff.
@@ -676,7 +680,6 @@ Assumptions
 - ``GEN_SYNC_SENT`` and ``GEN_ANNOUNCE_SENT`` are printed but not checked, because the register table does not say whether they count messages or frames per group.
 - The offset is measured against the primary grandmaster's true time throughout the failover, so the 150 ns lead of the backup counts as offset.
 - The ordinary clock section of the interface specification sends a pair's generator frames like host frames with ``TDEST`` of the pair, which in RedBox modes also go to the interlink. We follow the fix of DR7 instead, one frame per MASTER port in that port's format: ``bmc_redbox_gm`` requires the interlink group's frames on the interlink and none of the pair's. The specification should say so.
-- With a grandmaster gone and the new one not yet heard, whether ``BMC_GM_CHANGES`` counts the change to no grandmaster is not stated, so ``bmc_redbox_gm`` checks the grandmaster named at the end rather than the count.
 - The RedBox's time free-runs on its last rate for the timeout and holdoff before it claims, and so do the slaves until they take its Announces. With the rates found by the servos this drift is far below the bound, so the offset alone would not show a slave behind the interlink that never follows the RedBox. ``bmc_redbox_gm`` therefore also requires its best-master unit to name the RedBox and its servo to use RedBox Syncs. With the interlink left out of the RedBox's ``BMC_PORTS`` in a copy of the test, node 3 stayed LISTENING and used no Sync after the failure, while its offset drifted to 8.93 ns only.
 
 Step converter tests
