@@ -998,7 +998,7 @@ The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 67 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
 Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 
@@ -1044,7 +1044,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. Built alone by ``make test-verilator``, it fails at seed 1 at the loss of the grandmaster as in the simulator (Known issues, section Failing tests).
 
 .. list-table::
    :header-rows: 1
@@ -1166,7 +1166,7 @@ Both simulators
   - ``unit_classifier`` failed in the simulator at seeds 3 and 4 in the same way: the header record of the frame cut by its reset left before the reset and met an empty queue. That record is now expected too, and seeds 1 to 10 pass in the simulator and 1 to 12 in Verilator.
 
   With ``VERILATOR_SEED`` 1 to 12 every unit testbench passes, and so it does in the simulator at its seeds 1 to 6. Runs of ``unit_pdelay`` and ``unit_proxy`` with ``--x-initial 0`` and with ``+verilator+seed`` 0, 1, 5 and 99 all passed, and seed 1 of both and seed 5 of ``unit_proxy`` gave the same figures with ``--x-initial 0`` as with ``unique``, so neither result depends on initial values. Before the fixes both failed with ``--x-initial 0`` as well, ``unit_pdelay`` at every seed tried and ``unit_proxy`` at seed 1 only, as the failures came from the stimulus that a seed draws. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
-  Of the top-level tests, all 66 of ``dv/coverage/cov_tests.txt`` passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
+  Of the top-level tests, all 66 that ``dv/coverage/cov_tests.txt`` then held passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
 
 In CI
   The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
