@@ -11,7 +11,7 @@
 //   ring = new(hops, seed)                    transparent-clock hops between a grandmaster and
 //   ring.transit_ns(n), ring.path_error_ns(h) a switch port, their delay and correction error
 //   model_bmc_key(...), rsp_model_bmc         the port states of the best-master rules
-//   bmc.in_use()                              grandmaster identity in use after bmc.decide()
+//   bmc.in_use()                              grandmaster identity in use of the last decision
 
 localparam int PTP_ANNOUNCE_BYTES = 64;
 localparam bit [15:0] ETH_PTP = 16'h88F7;
@@ -357,8 +357,10 @@ class rsp_model_bmc;
     end
   endfunction
 
-  // Grandmaster identity in use after decide(). `own.gm_identity` stands for the node's clock
-  // identity, so a test that commits a new one sets it there.
+  // Grandmaster identity in use for the states of the last decide(). Ports hold these states
+  // through the holdoff until the next decision is taken, so a test calls decide() again only
+  // once it expects the ports to follow. `own.gm_identity` stands for the node's clock identity,
+  // so a test that commits a new one sets it there.
   function bit [63:0] in_use();
     if (grandmaster) return own.gm_identity;
     foreach (state[p]) if (state[p] == 3) return gm_id;

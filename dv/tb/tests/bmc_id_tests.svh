@@ -52,13 +52,85 @@ task automatic bmc_id_check_wire(string label, int from[NUM_GMII], bit [63:0] id
   end
 endtask
 
+localparam bit [31:0] BMC_ID_STATE_BITS = 32'h0103_FFFF;  // PORTS and GRANDMASTER
+
+function automatic bit [31:0] bmc_id_state_word(rsp_model_pkg::rsp_model_bmc model);
+  bit [31:0] word = 32'(model.grandmaster) << BMC_GRANDMASTER;
+  for (int port = 0; port < NUM_GMII; port++) word[3*port+:3] = 3'(model.state[port]);
+  return word;
+endfunction
+
+// Polls node 0 until its ports follow the model's next decision, which must come between
+// `earliest` and `latest` after `since`. Until then the ports hold the last decision's states,
+// BMC_GM its identity and the count stays. A poll is used only when the count read before and
+// after it agrees, so that a change between two reads gives no false pair.
+task automatic bmc_id_follow(string label, rsp_model_pkg::rsp_model_bmc model, realtime since,
+                             realtime earliest, realtime latest, inout bit [63:0] in_use,
+                             inout int changes, output realtime followed_at);
+  bit [31:0] held_word = bmc_id_state_word(model);
+  bit [31:0] next_word;
+  bit [63:0] next_id;
+  int next_count;
+  bit followed = 1'b0;
+  int strays = 0;
+  bit [127:0] seen = '1;
+
+  model.decide();
+  next_word = bmc_id_state_word(model);
+  next_id = model.in_use();
+  next_count = changes + int'(next_id != in_use);
+  followed_at = 0;
+
+  while (!followed && $realtime - since < latest + 2 * BMC_POLL) begin
+    bit [31:0] earlier;
+    bit [31:0] word;
+    bit [31:0] high;
+    bit [31:0] low;
+    bit [31:0] count;
+    #(BMC_POLL);
+    bmc_read(0, REG_BMC_GM_CHANGES, earlier);
+    bmc_read(0, REG_BMC_STATE, word);
+    bmc_read(0, REG_BMC_GM_HI, high);
+    bmc_read(0, REG_BMC_GM_LO, low);
+    bmc_read(0, REG_BMC_GM_CHANGES, count);
+    if (earlier != count) continue;
+    word &= BMC_ID_STATE_BITS;
+    if ({word, high, low, count} != seen) begin
+      seen = {word, high, low, count};
+      rsp_tb_env::note($sformatf("%s: %0.1f us on, BMC_STATE 0x%08h, BMC_GM %016h, BMC_GM_CHANGES %0d",
+                                 label, ($realtime - since) / 1us, word, {high, low}, count));
+    end
+
+    if (word == next_word) begin
+      followed = 1'b1;
+      followed_at = $realtime;
+      rsp_tb_env::check({high, low} == next_id && count == next_count, $sformatf(
+                        "%s: BMC_GM %016h with BMC_GM_CHANGES %0d, %016h with %0d expected",
+                        label, {high, low}, count, next_id, next_count));
+      rsp_tb_env::check($realtime - since >= earliest && $realtime - since <= latest, $sformatf(
+                        "%s: ports followed %0.1f us on, expected from %0.1f to %0.1f us", label,
+                        ($realtime - since) / 1us, earliest / 1us, latest / 1us));
+    end else if (word != held_word || {high, low} != in_use || count != changes) begin
+      strays++;
+    end
+  end
+
+  rsp_tb_env::check(followed, $sformatf("%s: ports never took the states 0x%08h", label, next_word));
+  rsp_tb_env::check(strays == 0, $sformatf(
+                    "%s: %0d polls read states, BMC_GM or a count of neither decision", label, strays));
+  in_use = next_id;
+  changes = next_count;
+endtask
+
 // BMC_GM_ID_COMMIT
 // One node claims grandmaster on all six ports with a zero clock identity pair, so the EUI-64
 // of port 0's node address is in use. Commits of that identity and of zero change nothing, a
 // commit of A counts once and a commit of A again not at all, and a commit of zero counts once
 // more. A grandmaster model on pair 0 then makes the node a slave, and a commit of B counts
-// nothing. The model stops, and the change to no grandmaster and the node's own claim with B
-// count once each. The node's Syncs and Announces carry the identity of their time.
+// nothing. With SLAVE_ONLY set the model stops, the ports turn LISTENING at the timeout and the
+// change to zero counts once, and the model's return counts once more. With SLAVE_ONLY clear
+// the model stops again, the ports stay SLAVE through the timeout and holdoff, and the node's
+// claim with B counts once. The node's Syncs and Announces carry the identity of their time.
 task automatic test_bmc_gm_id_commit();
   rsp_model_pkg::rsp_model_gm gm = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd50);
   rsp_model_pkg::rsp_model_bmc model = new();
@@ -69,11 +141,9 @@ task automatic test_bmc_gm_id_commit();
   int from[NUM_GMII];
   string lines[NUM_GMII][$];
   bit [31:0] count;
-  bit saw_none = 1'b0;
-  bit claimed = 1'b0;
-  int strays = 0;
-  bit [127:0] seen = '1;
-  realtime lost_at;
+  realtime listening_at;
+  realtime slave_at;
+  realtime claimed_at;
 
   ring_start(1);
   bmc_read(0, REG_BMC_GM_CHANGES, count);
@@ -138,45 +208,41 @@ task automatic test_bmc_gm_id_commit();
   #(BMC_ID_SWEEPS);
   bmc_id_check("identity B committed as a slave", model, in_use, changes);
 
-  // GRANDMASTER LOST, THEN THE NODE CLAIMS WITH B
-  // Each poll reads the count on both sides of BMC_GM and is used only when it did not move
-  // between them, so that a change between two reads gives no false pair.
+  // SLAVE ONLY, GRANDMASTER LOST AND BACK
+  model.slave_only = 1'b1;
+  bmc_write(0, REG_BMC_CTRL, BMC_ENABLE | BMC_SLAVE_ONLY | (32'h3F << BMC_PORTS_LSB));
+  #(BMC_ID_SWEEPS);
+  bmc_id_check("SLAVE_ONLY set as a slave", model, in_use, changes);
+  // LISTENING waits for no claim holdoff, only for the port's own holdoff since its last
+  // change, which has long passed.
   bmc_gm_running = 1'b0;
-  lost_at = $realtime;
-  while (!claimed && $realtime - lost_at < (BMC_TIMEOUT_TICKS + 4 * BMC_HOLDOFF_TICKS) * BMC_TICK)
-  begin
-    bit [31:0] earlier;
-    bit [31:0] high;
-    bit [31:0] low;
-    bit [31:0] state;
-    #(BMC_POLL);
-    bmc_read(0, REG_BMC_GM_CHANGES, earlier);
-    bmc_read(0, REG_BMC_STATE, state);
-    bmc_read(0, REG_BMC_GM_HI, high);
-    bmc_read(0, REG_BMC_GM_LO, low);
-    bmc_read(0, REG_BMC_GM_CHANGES, count);
-    if (earlier != count) continue;
-    if ({state, high, low, count} != seen) begin
-      seen = {state, high, low, count};
-      rsp_tb_env::note($sformatf(
-                       "%0.1f us after the last Announce: BMC_STATE 0x%08h, BMC_GM %016h, BMC_GM_CHANGES %0d",
-                       ($realtime - bmc_gm_last_announce) / 1us, state, {high, low}, count));
-    end
-    claimed = state[BMC_GRANDMASTER];
-    if (claimed)
-      rsp_tb_env::check({high, low} == PTP_ID_B && count == changes + 2, $sformatf(
-                        "claim after the loss: BMC_GM %016h with BMC_GM_CHANGES %0d, %016h with %0d expected",
-                        {high, low}, count, PTP_ID_B, changes + 2));
-    else if ({high, low} == '0 && count == changes + 1) saw_none = 1'b1;
-    else if ({high, low} != gm.clock_id || count != changes) strays++;
-  end
-  rsp_tb_env::check(claimed, "the node never claimed grandmaster after the loss");
-  rsp_tb_env::check(saw_none, "BMC_GM never read zero with the loss counted once before the claim");
-  rsp_tb_env::check(strays == 0, $sformatf(
-                    "%0d polls before the claim read a pair the rule does not give", strays));
-  changes++;
-  in_use = '0;
   model.clear();
+  bmc_id_follow("grandmaster lost, slave only", model, bmc_gm_last_announce,
+                (BMC_TIMEOUT_TICKS - 1) * BMC_TICK,
+                (BMC_TIMEOUT_TICKS + 2 * BMC_SWEEP_TICKS + 2) * BMC_TICK,
+                in_use, changes, listening_at);
+  bmc_gm_running = 1'b1;
+  fork
+    bmc_gm_run(gm, 0, '{0, 1}, 4'h0);
+  join_none
+  model.hear(0, gm.dataset, {gm.clock_id, 16'd1});
+  model.hear(1, gm.dataset, {gm.clock_id, 16'd1});
+  bmc_id_follow("grandmaster back, slave only", model, listening_at,
+                (BMC_HOLDOFF_TICKS - 2) * BMC_TICK,
+                (BMC_HOLDOFF_TICKS + 2 * BMC_SWEEP_TICKS + 2) * BMC_TICK,
+                in_use, changes, slave_at);
+
+  // GRANDMASTER LOST, THEN THE NODE CLAIMS WITH B
+  model.slave_only = 1'b0;
+  bmc_write(0, REG_BMC_CTRL, BMC_ENABLE | (32'h3F << BMC_PORTS_LSB));
+  #(BMC_ID_SWEEPS);
+  bmc_id_check("SLAVE_ONLY clear as a slave", model, in_use, changes);
+  bmc_gm_running = 1'b0;
+  model.clear();
+  bmc_id_follow("grandmaster lost", model, bmc_gm_last_announce,
+                (BMC_TIMEOUT_TICKS + BMC_HOLDOFF_TICKS - 1) * BMC_TICK,
+                (BMC_TIMEOUT_TICKS + BMC_HOLDOFF_TICKS + 2 * BMC_SWEEP_TICKS + 2) * BMC_TICK,
+                in_use, changes, claimed_at);
   #(BMC_ID_SETTLE);
   bmc_id_mark(from);
   bmc_id_check("grandmaster with identity B", model, in_use, changes);
