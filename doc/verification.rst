@@ -598,7 +598,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Backup-master Announce storm (corner case of the requirements)
    * - ``bmc_gm_id_commit``
      - 1
-     - One node with no Announce heard becomes grandmaster on all six ports with a zero clock identity pair, so the EUI-64 of port 0's node address is in use, and ``BMC_GM_CHANGES`` must read 1. Commits of that identity and of zero must leave the count as it was, a commit of identity A must add exactly one and a second commit of A nothing, and a commit of zero while A is in use must add one. Each commit lands at a random point of the sweep period. After every commit ``BMC_GM`` must read the identity in use. While the node is grandmaster, every Sync and Announce that leaves a port from 3 µs after a change must carry the new identity as sourcePortIdentity and, in an Announce, as grandmasterIdentity, byte for byte, with at least four Syncs and two Announces per port in 60 µs and tshark reading the PTP fields. A grandmaster model (priority1 50) on pair 0 then makes both ports of pair 0 SLAVE, which must add one, and a commit of identity B while slave must add nothing. The model stops. Between the receipt timeout and the node's claim ``BMC_GM`` must read zero with one more change counted (read every 500 ns), and the claim with B must count one more and put B on the wire. The expected counts come from the rule of the register description and the identity in use of the reference model (``rsp_model_bmc::in_use``). The test fails on this design at the loss (Known issues, section Failing tests).
+     - One node with no Announce heard becomes grandmaster on all six ports with a zero clock identity pair, so the EUI-64 of port 0's node address is in use, and ``BMC_GM_CHANGES`` must read 1. Commits of that identity and of zero must leave the count as it was, a commit of identity A must add exactly one and a second commit of A nothing, and a commit of zero while A is in use must add one. Each commit lands at a random point of the sweep period. After every commit ``BMC_GM`` must read the identity in use. While the node is grandmaster, every Sync and Announce that leaves a port from 3 µs after a change must carry the new identity as sourcePortIdentity and, in an Announce, as grandmasterIdentity, byte for byte, with at least four Syncs and two Announces per port in 60 µs and tshark reading the PTP fields. A grandmaster model (priority1 50) on pair 0 then makes both ports of pair 0 SLAVE, which must add one, and a commit of identity B while slave must add nothing. With ``SLAVE_ONLY`` set the model stops, and every port must turn LISTENING 59 to 72 µs after its last Announce, with ``BMC_GM`` reading zero and one change counted. The model returns, and both ports of pair 0 must be SLAVE again 28 to 42 µs after LISTENING was read, with one more change counted. With ``SLAVE_ONLY`` clear the model stops again, and the node must claim with B 89 to 102 µs after its last Announce, adding exactly one and putting B on the wire. ``BMC_STATE``, ``BMC_GM`` and the count are read every 500 ns after each loss and return, and every read must give either the states, identity and count of the decision the ports hold or those of the next one. Until the ports follow, the lost grandmaster therefore stays in ``BMC_GM`` and the count does not move. The expected values come from the rule of the register description and the reference model (``rsp_model_bmc::in_use``). The first form of the test expected ``BMC_GM`` to fall to zero, counted once, as soon as the lost grandmaster's entry timed out while the ports were still SLAVE in their holdoff, and it failed there. That expectation was found at odds with the port-state rules of the Best-master design note, and the rule in the register description was corrected to follow them.
      - Best-master registers, Clock identity
    * - ``bmc_ring``
      - 4
@@ -1044,7 +1044,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. Built alone by ``make test-verilator``, it fails at seed 1 at the loss of the grandmaster as in the simulator (Known issues, section Failing tests).
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. It passes in the simulator at seeds 1 and 2.
 
 .. list-table::
    :header-rows: 1
