@@ -26,9 +26,7 @@ Missed targets
 Failing tests
 -------------
 
-``make pnr`` fails on the buffer unit and ``make pnr-top`` on the whole top, as listed above. In ``make test``, ``bmc_gm_id_commit`` fails, and ``dv/tests/known_issues.txt`` names it.
-
-``bmc_gm_id_commit`` fails at the loss of the grandmaster. When the grandmaster model on pair 0 stops, both ports of pair 0 stay SLAVE and ``BMC_GM`` keeps the model's identity until the node claims master, 92.3 µs after the last Announce at seed 1 (595.1 µs into the run) with a receipt timeout of 60 µs and a holdoff of 30 µs. The claim then adds one to ``BMC_GM_CHANGES`` (4 to 5). The best-master register description counts the change to zero at the loss and the claim apart, so once the model's entry has timed out ``BMC_GM`` should read zero with the count at 5, and the claim should bring it to 6. Seed 2 fails in the same way (claim 92.9 µs after the last Announce). Every clock identity commit of the test, as grandmaster and as slave, counts as the description gives.
+``make pnr`` fails on the buffer unit and ``make pnr-top`` on the whole top, as listed above. No test of ``make test`` is known to fail, so ``dv/tests/known_issues.txt`` names none.
 
 Weaknesses
 ----------
