@@ -1044,7 +1044,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. It passes in the simulator at seeds 1 and 2.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. It passes in the simulator at seeds 1 and 2, and built alone by ``make test-verilator`` it passes at seed 1 in Verilator.
 
 .. list-table::
    :header-rows: 1
