@@ -1400,7 +1400,7 @@ Best-master registers
      - 0x0
      - changes of the grandmaster identity in use
 
-The grandmaster identity in use is the node's clock identity while the node is grandmaster (every port of ``BMC_PORTS`` in MASTER), the grandmasterIdentity of the best foreign master of the last decision that made a port SLAVE while any port is SLAVE, and zero otherwise. ``BMC_GM_HI`` and ``BMC_GM_LO`` read it, and ``BMC_GM_CHANGES`` counts every change of it once. While the node is grandmaster, a ``CLOCK_COMMIT`` that changes the node's clock identity therefore counts once, and one that leaves the identity as it was counts nothing, for example a commit of the value in use, or of zero while the EUI-64 of port 0's node address is in use. A commit while a port is SLAVE counts nothing either. A port stays SLAVE through the holdoff after its grandmaster's entries time out (Best-master design note, section Port states), and the identity in use stays that grandmaster's until the ports take the next decision. A failover to another master or to this node therefore counts once. The identity in use falls to zero only when no port is SLAVE and the node is not grandmaster, for example when the ports turn LISTENING with ``SLAVE_ONLY`` set, and that change counts once too.
+The grandmaster identity in use is the node's clock identity while the node is grandmaster (every port of ``BMC_PORTS`` in MASTER), the grandmasterIdentity of the best foreign master of the last decision that made a port SLAVE while any port is SLAVE, and zero otherwise. ``BMC_GM_HI`` and ``BMC_GM_LO`` read it, and ``BMC_GM_CHANGES`` counts every change of it once. While the node is grandmaster, a ``CLOCK_COMMIT`` that changes the node's clock identity therefore counts once, and one that leaves the identity as it was counts nothing, for example a commit of the value in use, or of zero while the EUI-64 of port 0's node address is in use. A commit while a port is SLAVE counts nothing either. When the grandmaster's entries time out and the decision is that this node claims master, the ports stay SLAVE until that decision has held for ``BMC_HOLDOFF_TICKS`` (Best master design note, section Port states), and the identity in use stays the lost grandmaster's until the ports change. A failover to another master or to this node therefore counts once. The identity in use falls to zero only when no port is SLAVE and the node is not grandmaster, for example when the ports turn LISTENING with ``SLAVE_ONLY`` set, and that change counts once too.
 
 Generator registers
 ~~~~~~~~~~~~~~~~~~~
