@@ -96,8 +96,6 @@ Weaknesses
      - Row 9 was taken out of the table while its line still existed, the next draw of the tagger took that line again as row 41, and row 9 was then put back with its old number. Both rows run.
    * - The generator's Announce and Sync frames carry portNumber 1 for pair 0 and 2 for pair 1, while the peer delay frames of GMII port p carry p + 1.
      - The generator sends one message to both ring ports of a pair, as a doubly attached clock does, so it names the pair. Whether IEC 62439-3 wants the number of one of the pair's ports instead is not checked.
-   * - While the node is grandmaster, a clock identity commit changes the grandmaster identity that the best-master unit reports and may count in ``BMC_GM_CHANGES``.
-     - Read from the design note, not tested, and the register table does not say whether such a change counts.
    * - ``ptp_clock_id`` checks no peer delay frame in the 2 µs after a clock identity commit.
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.

@@ -524,7 +524,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
 Ordinary clock tests
 --------------------
 
-These tests check the servo, the best-master unit and the PTP generator through the ports and registers alone. They live in ``dv/tb/tests/clock_tests.svh``, ``dv/tb/tests/bmc_tests.svh`` and ``dv/tb/tests/gm_tests.svh``. The clock network is modelled in ``rsp_model_clock.svh`` of the reference model: grandmaster models with a true time, transparent-clock hops with their own noise, Announce frames, the frames the generator must send, and the port states that the best-master rules give for a set of heard Announces.
+These tests check the servo, the best-master unit and the PTP generator through the ports and registers alone. They live in ``dv/tb/tests/clock_tests.svh``, ``dv/tb/tests/bmc_tests.svh``, ``dv/tb/tests/bmc_id_tests.svh`` and ``dv/tb/tests/gm_tests.svh``. The clock network is modelled in ``rsp_model_clock.svh`` of the reference model: grandmaster models with a true time, transparent-clock hops with their own noise, Announce frames, the frames the generator must send, and the port states that the best-master rules give for a set of heard Announces.
 
 Ring of transparent clocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -596,6 +596,10 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 1
      - A grandmaster on both ports of pair 0 is taken as the slave side. It stops, and eight backup masters send Announces in random order back to back on all four ring ports for 200 µs, then each one every 20 µs. No port may change state twice within the holdoff (``BMC_STATE`` read every 500 ns), the buckets must drop part of the storm, every Announce that came in must leave the other ring port, no drop counter may move, and the best backup must end as the grandmaster with both ports of pair 0 SLAVE.
      - Backup-master Announce storm (corner case of the requirements)
+   * - ``bmc_gm_id_commit``
+     - 1
+     - One node with no Announce heard becomes grandmaster on all six ports with a zero clock identity pair, so the EUI-64 of port 0's node address is in use, and ``BMC_GM_CHANGES`` must read 1. Commits of that identity and of zero must leave the count as it was, a commit of identity A must add exactly one and a second commit of A nothing, and a commit of zero while A is in use must add one. Each commit lands at a random point of the sweep period. After every commit ``BMC_GM`` must read the identity in use. While the node is grandmaster, every Sync and Announce that leaves a port from 3 µs after a change must carry the new identity as sourcePortIdentity and, in an Announce, as grandmasterIdentity, byte for byte, with at least four Syncs and two Announces per port in 60 µs and tshark reading the PTP fields. A grandmaster model (priority1 50) on pair 0 then makes both ports of pair 0 SLAVE, which must add one, and a commit of identity B while slave must add nothing. With ``SLAVE_ONLY`` set the model stops, and every port must turn LISTENING 59 to 72 µs after its last Announce, with ``BMC_GM`` reading zero and one change counted. The model returns, and both ports of pair 0 must be SLAVE again 28 to 42 µs after LISTENING was read, with one more change counted. With ``SLAVE_ONLY`` clear the model stops again, and the node must claim with B 89 to 102 µs after its last Announce, adding exactly one and putting B on the wire. ``BMC_STATE``, ``BMC_GM`` and the count are read every 500 ns after each loss and return, and every read must give either the states, identity and count of the decision the ports hold or those of the next one. Until the ports follow, the lost grandmaster therefore stays in ``BMC_GM`` and the count does not move. The expected values come from the rule of the register description and the reference model (``rsp_model_bmc::in_use``). The first form of the test expected ``BMC_GM`` to fall to zero, counted once, as soon as the lost grandmaster's entry timed out while the ports were still SLAVE in their holdoff, and it failed there. That expectation was found at odds with the port-state rules of the Best-master design note, and the rule in the register description was corrected to follow them.
+     - Best-master registers, Clock identity
    * - ``bmc_ring``
      - 4
      - Pair 1 is a ring of four, and on pair 0 a grandmaster model (priority1 50) stands between node 3 and node 0. Every node must take both ports of pair 0 as slaves and the others as passive. The grandmaster stops. No node may claim master before the receipt timeout and the holdoff, less two sweeps, have passed since its last Announce. Node 2 (priority1 90, the best node) must become grandmaster, MASTER on all six ports, and the other nodes must take the states the model gives for node 2's Announces. Over 150 µs every Sync and Announce of node 2 must leave each of its six ports byte for byte as the generator description gives it (HSR-tagged on both ring ports of both pairs, untagged and padded on the interlinks, portNumber 1 to 4 by group), with consecutive sequenceIds that are the same on every port. tshark checks the message type, sequenceId, sourcePortIdentity, priority1 and the HSR tag of every one. No port changes state twice within the holdoff.
@@ -676,7 +680,6 @@ Assumptions
 - ``GEN_SYNC_SENT`` and ``GEN_ANNOUNCE_SENT`` are printed but not checked, because the register table does not say whether they count messages or frames per group.
 - The offset is measured against the primary grandmaster's true time throughout the failover, so the 150 ns lead of the backup counts as offset.
 - The ordinary clock section of the interface specification sends a pair's generator frames like host frames with ``TDEST`` of the pair, which in RedBox modes also go to the interlink. We follow the fix of DR7 instead, one frame per MASTER port in that port's format: ``bmc_redbox_gm`` requires the interlink group's frames on the interlink and none of the pair's. The specification should say so.
-- With a grandmaster gone and the new one not yet heard, whether ``BMC_GM_CHANGES`` counts the change to no grandmaster is not stated, so ``bmc_redbox_gm`` checks the grandmaster named at the end rather than the count.
 - The RedBox's time free-runs on its last rate for the timeout and holdoff before it claims, and so do the slaves until they take its Announces. With the rates found by the servos this drift is far below the bound, so the offset alone would not show a slave behind the interlink that never follows the RedBox. ``bmc_redbox_gm`` therefore also requires its best-master unit to name the RedBox and its servo to use RedBox Syncs. With the interlink left out of the RedBox's ``BMC_PORTS`` in a copy of the test, node 3 stayed LISTENING and used no Sync after the failure, while its offset drifted to 8.93 ns only.
 
 Step converter tests
@@ -995,7 +998,7 @@ The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 66 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 67 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
 Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 
@@ -1041,7 +1044,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README.
+``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. It passes in the simulator at seeds 1 and 2, and built alone by ``make test-verilator`` it passes at seed 1 in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1163,7 +1166,7 @@ Both simulators
   - ``unit_classifier`` failed in the simulator at seeds 3 and 4 in the same way: the header record of the frame cut by its reset left before the reset and met an empty queue. That record is now expected too, and seeds 1 to 10 pass in the simulator and 1 to 12 in Verilator.
 
   With ``VERILATOR_SEED`` 1 to 12 every unit testbench passes, and so it does in the simulator at its seeds 1 to 6. Runs of ``unit_pdelay`` and ``unit_proxy`` with ``--x-initial 0`` and with ``+verilator+seed`` 0, 1, 5 and 99 all passed, and seed 1 of both and seed 5 of ``unit_proxy`` gave the same figures with ``--x-initial 0`` as with ``unique``, so neither result depends on initial values. Before the fixes both failed with ``--x-initial 0`` as well, ``unit_pdelay`` at every seed tried and ``unit_proxy`` at seed 1 only, as the failures came from the stimulus that a seed draws. Two tests did not elaborate in Verilator before: ``ring_two_step`` waited on a clock reached through a function call, and the QuadBox tests passed an associative array by reference to a function. Both are fixed, and ``ring_two_step`` still passes in the simulator.
-  Of the top-level tests, all 66 of ``dv/coverage/cov_tests.txt`` passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
+  Of the top-level tests, all 66 that ``dv/coverage/cov_tests.txt`` then held passed in Verilator in ``make coverage``, and the new ``queue_full``, ``quadbox_roles`` and ``redbox_prp_repeat`` also passed in the simulator. The tests of several switches were not run in Verilator.
 
 In CI
   The full list took 100 minutes of processor time. Its unit builds and its runs took 7,745 s together, which three cores shared after the top-level build, and the six tests with budgets of 2.5 to 4 million cycles (``redbox_proxy_table`` and five commit sweeps) took 8 to 11 minutes each. ``dv/coverage/cov_ci.txt`` is a subset for CI: 33 top-level tests and 9 unit testbenches, chosen from the runs of the full list so that it reaches every cover point that the full list reaches and comes within half a point of its line and branch figures. Merged from the same runs, the subset reaches 2,999 of 3,062 lines (97.9 %) and 1,605 of 1,652 branches (97.2 %). Its builds and runs took 2,730 s of the full run, which gives about 21 minutes on three cores with the top-level build. ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` then ran in 7 min 47 s with every build already up to date and gave the same figures, with ``unit_pdelay`` and ``unit_proxy`` failing before their testbench fixes above. ``make ci`` runs ``make coverage COV_LIST=dv/coverage/cov_ci.txt NPROC=3`` as a step of the test runner on three job slots, beside the proofs and the simulations.
