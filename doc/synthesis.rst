@@ -326,7 +326,7 @@ folder.
    * - placement density
      - 0.60
    * - hold repair margin
-     - 20 ps
+     - 20 ps on estimated wires before routing, 5 ps on extracted wires after detailed routing (``syn/layout_hold_eco.tcl``)
 
 The RAM macros have one Liberty file each, which serves both corners, and an
 abstract without layout, so their cells stay empty in the GDS. Each macro has its
@@ -396,6 +396,138 @@ The obstruction lies inside the macro outline, where the abstract already blocks
 M1 to M4, so it takes no routing resource from the standard cells. The mapping of
 the wrappers is unchanged.
 
+Hold at the buffer's macro pins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` of the buffer unit alone (``make pnr UNITS=rsp_bufmgr``), without the
+hold repair after routing, failed hold at BC by 14.1 ps with +7.6 ps setup at WC, as in
+both earlier attempts. We timed its ten worst hold paths with laypnr on the flow's stage
+databases: ``5_1_grt.odb`` with ``estimate_parasitics -global_routing``, the wires on
+which the last hold repair before routing worked, and ``6_final.odb`` with the
+flow's extracted ``6_final.spef`` (``report_checks -path_delay min -corner BC -format
+full_clock_expanded``). All ten run from a bank request register of
+``u_ram.g_bank[n]`` into pin ``g_col[0]`` of the bank's first ``fakeram7_2048x39``,
+whose Liberty asks for 50 ps of hold. Figures are in ps at BC, each pair given as
+global route / after detailed routing and extraction. Data cells exclude the
+register's clock-to-output delay, which changed by under 2 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path (bank, register, macro pin)
+     - Launch latency
+     - Capture latency
+     - Data cells
+     - Data wires
+     - Hold slack
+     - Hold slack with the repair after routing
+   * - 15, ``bank_addr[2]``, ``addr_in[2]``
+     - 269.9 / 219.7
+     - 305.0 / 257.4
+     - 15.8 / 15.4
+     - 74.6 / 27.7
+     - +37.2 / -14.1
+     - +46.8
+   * - 15, ``bank_addr[4]``, ``addr_in[4]``
+     - 270.0 / 219.7
+     - 305.0 / 257.4
+     - 18.7 / 15.0
+     - 59.1 / 29.6
+     - +24.9 / -12.4
+     - +56.6
+   * - 15, ``bank_addr[8]``, ``addr_in[8]``
+     - 269.6 / 219.5
+     - 305.0 / 257.4
+     - 18.9 / 14.2
+     - 80.2 / 32.5
+     - +49.6 / -6.7
+     - +41.4
+   * - 14, ``bank_addr[0]``, ``addr_in[0]``
+     - 274.1 / 223.1
+     - 318.7 / 270.6
+     - 41.9 / 38.5
+     - 47.9 / 24.1
+     - +25.1 / -6.5
+     - +39.1
+   * - 9, ``bank_addr[9]``, ``addr_in[9]``
+     - 269.8 / 219.2
+     - 343.4 / 273.1
+     - 35.8 / 34.7
+     - 76.7 / 31.4
+     - +24.5 / -5.7
+     - +41.4
+   * - 14, ``bank_addr[9]``, ``addr_in[9]``
+     - 275.2 / 223.7
+     - 318.7 / 270.6
+     - 38.4 / 35.5
+     - 53.9 / 29.1
+     - +28.2 / -4.5
+     - +50.8
+   * - 14, ``bank_addr[1]``, ``addr_in[1]``
+     - 275.0 / 223.5
+     - 318.7 / 270.6
+     - 35.4 / 28.6
+     - 53.7 / 37.5
+     - +24.7 / -3.0
+     - +40.5
+   * - 9, ``bank_addr[5]``, ``addr_in[5]``
+     - 280.6 / 228.1
+     - 343.4 / 273.1
+     - 40.4 / 37.5
+     - 63.4 / 23.7
+     - +25.1 / -2.8
+     - +42.7
+   * - 14, ``bank_we``, ``we_in``
+     - 275.6 / 223.9
+     - 318.7 / 270.6
+     - 16.6 / 17.2
+     - 55.2 / 36.6
+     - +23.6 / -1.0
+     - +71.5
+   * - 8, ``bank_addr[9]``, ``addr_in[9]``
+     - 269.2 / 218.7
+     - 345.3 / 274.7
+     - 56.2 / 53.1
+     - 65.5 / 32.5
+     - +20.7 / +1.1
+     - +39.2
+
+The capture clock of the macro is 35 to 76 ps later than the launch clock on global
+routes and 38 to 56 ps later after routing, so the skew itself moved by less than
+3 ps on the worst path. Both latencies fall by about 50 ps after extraction, and the
+cells of the data path by 0.4 to 6.8 ps. The wires of the data path lost 16 to 48 ps,
+and on the worst path the net from the address driver to the two macros of the bank
+came to 27.7 ps against 74.6 ps estimated (57 fF against 69 fF). The hold repair
+before routing therefore saw these paths meet its 20 ps margin, by 20.7 to 49.6 ps,
+and put no hold cell on any of the ten.
+
+That run had 25,193 hold cells: 18,659 from the repair after the clock tree, which
+stopped at its buffer limit, and 6,592 from the repair after global routing. 22,692
+of them drive logic, 3,811 registers and 160 macro pins, 83 of them pins of the bank
+macros. Half lie within 0.7 um of the pin they drive, nine in ten within 2.7 um. The
+strips 10 um wide outside the pin edge of each bank macro (the 6 um halo included)
+are 1 % to 7 % filled, but for one that reaches into the logic (27 %), so the packed
+rows that the repair reported (for 848 fixes after the clock tree, 2,433 after global
+routing) are not beside the bank pins. Most of the padding is on the unit's inputs: in
+a run of the flow's clock tree step on the placed unit, 3,654 ends missed hold at BC on
+placement estimates, and 3,609 of them start at an input port, whose minimum delay of
+100 ps is counted from the clock's source while the registers see the latency of the
+tree, and only 45 at a register (the worst by 30 ps). The core clock tree of this unit has a latency of 218 to
+545 ps at WC (327 ps skew) and 104 to 282 ps at BC after routing. A tree built with a
+skew limit of 50 ps (``clock_tree_synthesis -max_skew 50`` on the placed unit) came to
+17 ps of skew but left as many ends under 20 ps of hold slack (7,688 against 7,297),
+so balancing the tree would not remove that padding.
+
+The figures point to the wire estimate, not to the skew or the room beside the pins.
+A hook after detailed routing (``syn/layout_hold_eco.tcl``) therefore repairs hold again
+on extracted wires with laypnr's ``repair_routed_timing``, to a margin of 5 ps, and
+routes and extracts the touched nets again. Ends that meet the margin are left as they
+are, and setup is kept. In the buffer unit it added 338 hold cells and resized 268 cells. On nine of the ten
+paths above one of the new cells lies within 2.6 um of the macro pin, on the tenth they
+lie beside the launching register, and the ten paths end with 39 to 72 ps of hold
+slack. In a unit where every end meets the margin it changes nothing. The last
+column of the table is from ``make pnr UNITS=rsp_bufmgr`` with the hook.
+
 Results
 ~~~~~~~
 
@@ -403,11 +535,12 @@ Every figure of the table below comes from ``make pnr``, and the last column fro
 ``make equiv``. Setup and hold slack are the worst of each clock at WC and at BC on
 extracted wires after detailed routing, with the uncertainties of the SDC. The area
 is that of the standard cells, with the clock tree and repair buffers and without
-fill and taps, plus that of the macros. The peer delay, PTP generator, register,
-transparent clock, forwarding and servo units were laid out on the RTL after the
-clock identity change, which is the RTL of this tree. The others were laid out on
-the RTL before it (commit 05d5bb9), and synthesis gives them the same netlist on
-both, byte for byte.
+fill and taps, plus that of the macros. All 18 units were laid out again on the RTL of
+this tree with the hold repair after routing (section above), and every routed netlist
+was checked again by ``make equiv``. The repair after routing changed the buffer unit
+alone: every other unit met its 5 ps margin on extracted wires and left it with
+nothing to do. Those units give the figures of their earlier layouts, but the tagger
+and the supervision generator, whose netlists changed with the RTL since then.
 
 .. list-table::
    :header-rows: 1
@@ -461,9 +594,9 @@ both, byte for byte.
      - 3,817
      - 0
      - 453 + 0
-     - 54.7
-     - +263.3 / +357.9
-     - +45.7 / +19.9
+     - 54.6
+     - +247.4 / +351.2
+     - +47.4 / +19.6
      - 0
      - 0
      - proved, exit 0
@@ -513,12 +646,12 @@ both, byte for byte.
      - proved, exit 0
    * - ``rsp_supgen`` (supervision generator)
      - ``clk``
-     - 3,099
+     - 3,098
      - 0
      - 385 + 0
-     - 56.7
-     - +764.2 / +1120.6
-     - +24.3 / +19.5
+     - 56.6
+     - +800.8 / +1140.1
+     - +23.3 / +19.5
      - 0
      - 0
      - proved, exit 0
@@ -634,49 +767,49 @@ both, byte for byte.
      - proved, exit 0
    * - ``rsp_bufmgr`` (buffer)
      - ``clk``
-     - 63,855
+     - 64,193
      - 65
-     - 7,015 + 120,759
+     - 7,034 + 120,759
      - 46.1
-     - +7.6 / +235.1
-     - +24.9 / -14.1
+     - +7.6 / +234.9
+     - +24.8 / +14.6
      - 0
      - 0
      - proved, exit 0
 
-17 of the 18 unit module types pass. One of each type holds 463,907 standard cells
-of 53,710 um\ :sup:`2` and 151 macros of 170,823 um\ :sup:`2`. Every unit routes with
+All 18 unit module types pass. One of each type holds 464,244 standard cells
+of 53,729 um\ :sup:`2` and 151 macros of 170,823 um\ :sup:`2`. Every unit routes with
 no violation and no unrouted net, every routed netlist is proved equal to its RTL,
-and setup is met everywhere. The worst setup slack at WC is that of the buffer unit
-(+7.6 ps), followed by the servo (+137.5 ps), the host port (+153.2 ps) and
-forwarding (+154.5 ps).
+and setup and hold are met everywhere. The worst setup slack at WC is that of the
+buffer unit (+7.6 ps), followed by the servo (+137.5 ps), the host port (+153.2 ps)
+and forwarding (+154.5 ps).
 
-The buffer unit fails on hold at BC in both of its attempts. Its failing paths run
-from the bank address registers (``u_ram.g_bank[n].bank_addr``) into the address
-pins of the ``fakeram7_2048x39`` macros of the banks, whose Liberty asks for 50 ps of
-hold. Its clock tree spans 65 macros across a core of 526 um with a skew of 327 ps, and
-the repair reports that the rows are packed where 848 of its hold fixes want their
-cells. The first attempt repaired hold to the 20 ps margin on estimated wires after global
-routing, and the slack on extracted wires ended at -14.1 ps. The second attempt,
-with a hold repair margin of 60 ps for this unit alone, ended at -21.7 ps (+14.3 ps
-setup at WC), because the repair then traded hold against setup and stopped at
-+2.5 ps on estimated wires. The margin was taken out of the config again, and the
-table gives the first attempt.
+The buffer unit failed on hold at BC in its two earlier attempts, on the paths from
+the bank address registers (``u_ram.g_bank[n].bank_addr``) into the address pins of
+the ``fakeram7_2048x39`` macros of the banks, whose Liberty asks for 50 ps of hold.
+The first attempt repaired hold to the 20 ps margin on estimated wires after global
+routing, and the slack on extracted wires ended at -14.1 ps. The second, with a hold
+repair margin of 60 ps for this unit alone, ended at -21.7 ps (+14.3 ps setup at WC),
+because the repair then traded hold against setup and stopped at +2.5 ps on estimated
+wires. Both changed only the margin. The third attempt repairs hold again on extracted
+wires after detailed routing (section Hold at the buffer's macro pins): 338 hold cells
+and 268 resized cells took the worst hold slack at BC from -14.2 ps to +14.5 ps, and
+the unit passes with +14.6 ps of hold at BC and +7.6 ps of setup at WC, 0 router
+violations and no unrouted net.
 
 Hold slack at BC ends between +10.8 ps and +20 ps on every other unit (+40.2 ps on
-the PTP record fork), because the repair pads the ends to its 20 ps margin on
-estimated wires, and extraction takes up to 9 ps of that back.
+the PTP record fork), because the repair before routing pads the ends to its 20 ps
+margin on estimated wires, and extraction takes up to 9 ps of that back.
 
 Whole top
 ~~~~~~~~~
 
-The third attempt (``make pnr-top NUM_CORES=2``) laid out synthesis's netlist of the
-whole top on the RTL of commit 05d5bb9, with the hold uncertainty, the pin layers and
-the pin access hook above, in 74 minutes of flow steps on two cores. Synthesis gave
-445,767 cells (132,859 registers) and 151 macros. Detailed routing ended with no
-violation after 9 passes in 8 minutes, and every net is routed. Setup is met on
-every clock at both corners, and hold on every clock but one. The core clock misses
-hold at BC by 0.9 ps, so ``make pnr-top`` fails.
+The fourth attempt (``make pnr-top NUM_CORES=4``) laid out synthesis's netlist of the
+whole top on the RTL of this tree, with the settings above and the hold repair after
+routing, in 36 minutes of flow steps on four cores. Synthesis gave 442,396 cells
+(131,707 registers) and 151 macros. Setup and hold are met on every clock at both
+corners and every net is routed, but detailed routing left 14 violations, so
+``make pnr-top`` fails.
 
 .. list-table::
    :header-rows: 1
@@ -684,27 +817,41 @@ hold at BC by 0.9 ps, so ``make pnr-top`` fails.
    * - Item (``make pnr-top``)
      - Result
    * - core clock tree
-     - latency 440 ps to 728 ps, skew 288 ps
+     - latency 380 ps to 682 ps at WC on placement estimates, skew 302 ps
    * - hold buffers
-     - 112,580 after the clock tree (stopped at the repair's limit), 61,386 after global routing, which met hold with the 20 ps margin on estimated wires
+     - 91,387 after the clock tree, 24,935 after global routing, 364 after detailed routing on extracted wires (with 478 resized cells, 7 buffers and 16 resized cells for 22 slew violations)
    * - cells and area
-     - 647,407 standard cells, 80,484 um\ :sup:`2`, and 151 macros, 170,823 um\ :sup:`2`, 49.0 % of a core of 513,293 um\ :sup:`2`
+     - 593,139 standard cells, 74,451 um\ :sup:`2`, and 151 macros, 170,823 um\ :sup:`2`, 47.9 % of a core of 512,172 um\ :sup:`2`
    * - detailed routing
-     - 34,775 violations after the first pass, 0 after the seventh, 4.05 m of wire
+     - 33,898 violations after the first pass, 21 at its end (20 via spacing on V4, 1 short on M6), 14 after the routing of the repair after routing (via spacing on V4), 4.60 m of wire, no unrouted net
    * - core clock (2,500 ps), setup WC / BC
-     - +299.2 / +1,194.1 ps
+     - +360.3 / +1,211.0 ps
    * - core clock, hold WC / BC
-     - +19.6 / -0.9 ps
+     - +51.7 / +16.0 ps (+5.3 ps at BC before the repair after routing)
    * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,228.1 ps (port 5), +14.4 ps (port 4)
+     - +1,037.9 ps (port 5), +18.4 ps (port 5)
    * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,591.2 ps (port 2), +19.4 ps (port 4)
+     - +1,329.3 ps (port 1), +18.8 ps (port 3)
 
-The one failing hold path runs from a bank address register of the buffer unit
-(``u_bufmgr.u_ram.g_bank[6].bank_addr[8]``) into the address pin of a
-``fakeram7_2048x39`` macro, whose Liberty asks for 50 ps of hold. It is the same
-kind of path that fails in the buffer unit's own layout (Results above). No fourth
-attempt was run.
+All 14 violations lie between a via on V4 and the via obstruction of the register file
+pin access hook (section Register file pin access), at the pin columns of two
+``fakeregfile_128x64`` of the buffer's accounting RAMs (``u_bufmgr.u_acct``, rows of
+``u_count`` and ``u_end``, at x = 172.1 um and 246.2 um). The router reported them as
+hemmed in by obstructions and supply wires. The obstruction is a routing aid, which the
+flow deletes before it writes the final DEF: with the 164 via obstructions taken off
+``6_final.odb``, laypnr's ``drt::check_drc`` found no violation in the routed top. The
+layout check counts the router's report, so it fails. The hold of the bank address paths,
+which failed the third attempt by 0.9 ps, is met: the worst core hold end at BC was
+a bank macro address pin of the buffer unit at +5.3 ps after routing, and the repair
+after routing raised it. No fifth attempt was run.
+
+The third attempt, on the RTL of commit 05d5bb9 with the hold repair margin alone (74
+minutes on two cores, 445,767 cells), routed with no violation, met setup on every
+clock (+299.2 ps on the core clock at WC) and missed hold at BC by 0.9 ps on a bank
+address register of the buffer unit (``u_bufmgr.u_ram.g_bank[6].bank_addr[8]``) into
+a macro address pin. Its clock tree had a latency of 440 ps to 728 ps (skew 288 ps),
+and it needed 112,580 hold buffers after the clock tree and 61,386 after global
+routing.
 
 Two earlier attempts on the whole top, with the SDC's 50 ps uncertainty on hold as
 well as setup and without the pin access hook, failed the layout check. The first (2 um
@@ -724,7 +871,8 @@ their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. The first two checks below were run on the
 netlist of ``make synth`` of this tree (this tree's RTL, without XOR and
-XNOR cells), the third on that of commit 5dfb8d2.
+XNOR cells, 442,396 cells), run again after the hold repair after routing was added,
+which leaves synthesis's netlist as it was; the third on that of commit 5dfb8d2.
 
 .. list-table::
    :header-rows: 1
@@ -734,7 +882,7 @@ XNOR cells), the third on that of commit 5dfb8d2.
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed in 10 min, 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
+     - passed (27 min on a machine loaded about three times over, 10 min before), 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
    * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
      - passed, 70,500 checks, every control output known after reset
