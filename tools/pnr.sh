@@ -28,5 +28,6 @@ make -C "$FLOW_HOME" \
   WORK_HOME="$work" \
   SYNTH_NETLIST_FILES="$netlist" \
   OPENROAD_EXE="$(command -v laypnr)" \
+  POST_DETAIL_ROUTE_TCL="$root/tools/layout_hold_eco.tcl" \
   NUM_CORES="${NUM_CORES:-4}" \
   "$target" 2>&1 | tee "$work/flow.log"
