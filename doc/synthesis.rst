@@ -326,7 +326,7 @@ folder.
    * - placement density
      - 0.60
    * - hold repair margin
-     - 20 ps on estimated wires before routing, 5 ps on extracted wires after detailed routing (``syn/layout_hold_eco.tcl``)
+     - 20 ps on estimated wires before routing, 5 ps on extracted wires after detailed routing (the tools folder's hook after routing)
 
 The RAM macros have one Liberty file each, which serves both corners, and an
 abstract without layout, so their cells stay empty in the GDS. Each macro has its
@@ -401,7 +401,7 @@ Hold at the buffer's macro pins
 
 ``make pnr`` of the buffer unit alone (``make pnr UNITS=rsp_bufmgr``), without the
 hold repair after routing, failed hold at BC by 14.1 ps with +7.6 ps setup at WC, as in
-both earlier attempts. We timed its ten worst hold paths with laypnr on the flow's stage
+both earlier attempts. We timed its ten worst hold paths with the router's timer on the flow's stage
 databases: ``5_1_grt.odb`` with ``estimate_parasitics -global_routing``, the wires on
 which the last hold repair before routing worked, and ``6_final.odb`` with the
 flow's extracted ``6_final.spef`` (``report_checks -path_delay min -corner BC -format
@@ -519,8 +519,8 @@ skew limit of 50 ps (``clock_tree_synthesis -max_skew 50`` on the placed unit) c
 so balancing the tree would not remove that padding.
 
 The figures point to the wire estimate, not to the skew or the room beside the pins.
-A hook after detailed routing (``syn/layout_hold_eco.tcl``) therefore repairs hold again
-on extracted wires with laypnr's ``repair_routed_timing``, to a margin of 5 ps, and
+A hook after detailed routing (in the tools folder, since it uses the router's own
+repair command) therefore repairs hold again on extracted wires, to a margin of 5 ps, and
 routes and extracts the touched nets again. Ends that meet the margin are left as they
 are, and setup is kept. In the buffer unit it added 338 hold cells and resized 268 cells. On nine of the ten
 paths above one of the new cells lies within 2.6 um of the macro pin, on the tenth they
@@ -839,7 +839,7 @@ pin access hook (section Register file pin access), at the pin columns of two
 ``u_count`` and ``u_end``, at x = 172.1 um and 246.2 um). The router reported them as
 hemmed in by obstructions and supply wires. The obstruction is a routing aid, which the
 flow deletes before it writes the final DEF: with the 164 via obstructions taken off
-``6_final.odb``, laypnr's ``drt::check_drc`` found no violation in the routed top. The
+``6_final.odb``, the router's ``drt::check_drc`` found no violation in the routed top. The
 layout check counts the router's report, so it fails. The hold of the bank address paths,
 which failed the third attempt by 0.9 ps, is met: the worst core hold end at BC was
 a bank macro address pin of the buffer unit at +5.3 ps after routing, and the repair

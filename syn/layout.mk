@@ -50,9 +50,9 @@ export PRE_DETAIL_ROUTE_TCL = $(syn_dir)layout_pin_access.tcl
 # routing and the final timing uses extracted ones.
 export HOLD_SLACK_MARGIN = 20
 
-# After detailed routing, hold is repaired again on extracted wires, and the touched
-# nets are routed again.
-export POST_DETAIL_ROUTE_TCL = $(syn_dir)layout_hold_eco.tcl
+# The layout entry of the tools folder adds a hold repair on extracted wires after
+# detailed routing, because the estimate above misses the bank address nets of the
+# shared buffer by up to 48 ps.
 
 # The reset ports drive their registers without buffers until placement.
 export PRE_FLOORPLAN_TCL = $(syn_dir)layout_reset_untimed.tcl
