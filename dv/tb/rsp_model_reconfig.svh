@@ -2,18 +2,18 @@
 // API
 //   rc = new()
 //   rc.set_config(node, pair, cfg, at)     configuration of a node's pair from `at` on
-//   rc.touch(node, pair, from, to, new_epoch)  the node's pair was being changed within
-//                                          [from, to], with a new mode or node address
+//   rc.touch(node, pair, from, to, new_epoch)  ports of the node's pair may take a new set
+//                                          within [from, to], with a new mode or node address
 //   rc.rings_joined(node, at)              the rings of the node are joined from `at` on
 //   rc.rings_parted(node, at)              and apart again from `at` on
 //   rc.sent(id, node, pair, from_link, dst, src, at)
 //   rc.seen_host(id, node, port, at)       frame on m_axis of node, received on port
-//   rc.seen_wire(id, node, port, at)       good copy on the transmit lines of a GMII port
+//   rc.seen_wire(id, node, port, at, bytes)  good copy on the transmit lines of a GMII port
 //   rc.check(max_report)                   fills checked, lost, duplicated and the other counts
 // Pair 0 of the four nodes is a ring (port 1 of node k to port 0 of node k + 1). Pair 1 forms
 // two networks of two nodes, {0, 1} and {2, 3}, cabled port 2 to port 2 and port 3 to port 3,
-// which run as an HSR ring of two or as a PRP pair. A node's pair is touched while it is being
-// changed. The rules for what each frame must do are in the verification document, section
+// which run as an HSR ring of two or as a PRP pair. A change touches a frame at a node only when
+// its ports may take the new set while the node handles the frame. The rules for what each frame must do are in the verification document, section
 // Reconfiguration run.
 
 localparam int RC_NODES = 4;
@@ -36,6 +36,9 @@ class rc_frame_rec;
   int             host_count[RC_NODES][NUM_PAIRS];
   int             wire_count[RC_NODES][ NUM_GMII];
   realtime        wire_first[RC_NODES][ NUM_GMII];  // first good copy out of each port
+  realtime        wire_last[RC_NODES][ NUM_GMII];
+  realtime        host_last[RC_NODES][NUM_PAIRS];
+  realtime        line_time;  // longest copy on a line, preamble and gap included
   realtime        leave_by[ NUM_GMII];  // a copy queued at the source has left by then
 endclass
 
@@ -44,6 +47,7 @@ class rsp_model_reconfig;
   localparam realtime MIN_WINDOW = 5us;
   localparam realtime UNSEEN_WINDOW = 30us;  // window of a frame seen nowhere
   localparam realtime LONGEST_FRAME = 12.5us;  // 1,536 bytes on the line, tag and preamble included
+  localparam realtime SETTLE = 1us;  // after a node's last copy of a frame, for its decisions
   localparam int HOST = 0;
   localparam int LINK = 1;
   localparam int EXPECT_NONE = 0;
@@ -58,8 +62,8 @@ class rsp_model_reconfig;
   realtime joined_from[RC_NODES][$];
   realtime joined_to[RC_NODES][$];
   rc_frame_rec frames[int];
-  realtime link_arrived[RC_NODES][NUM_PAIRS][$];  // ring copies that left an interlink, by arrival
-  realtime link_left_by[RC_NODES][NUM_PAIRS][$];  // and the earliest departure from there on
+  realtime out_arrived[RC_NODES][NUM_GMII][$];  // ring copies that left a port, by arrival
+  realtime out_left_by[RC_NODES][NUM_GMII][$];  // and the earliest departure from there on
   bit quadbox_host_both = 1'b1;  // a QuadBox's host frames go into both rings
   int unknown_seen;
   int seen_errored;
@@ -145,6 +149,20 @@ class rsp_model_reconfig;
     return 1'b0;
   endfunction
 
+  // A frame between an HSR node and a PRP node of a network of two carries no tag or trailer
+  // that the other can use, so it may be delivered once from each LAN or port. The modes are
+  // taken at both ends of the source's span and of the destination's.
+  function bit mixed(rc_frame_rec frame, int node, int pair, realtime from, realtime to);
+    mode_e sent[2] = '{
+        cfg_at(frame.node, frame.pair, frame.sent_at).mode,
+        cfg_at(frame.node, frame.pair, source_to).mode
+    };
+    mode_e taken[2] = '{cfg_at(node, pair, from).mode, cfg_at(node, pair, to).mode};
+    if (pair != 1 || frame.pair != 1 || node == frame.node) return 1'b0;
+    foreach (sent[i]) foreach (taken[j]) if (!same_kind(sent[i], taken[j])) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Network of a node's pair: the ring of four is 0, and the networks of two are 1 and 2.
   static function int network_of(int node, int pair);
     return (pair == 0) ? 0 : 1 + node / 2;
@@ -194,19 +212,28 @@ class rsp_model_reconfig;
       unknown_seen++;
       return;
     end
+    if (frames[id].host_count[node][pair_of(port)] == 0 || at > frames[id].host_last[node][pair_of(
+            port
+        )])
+      frames[id].host_last[node][pair_of(port)] = at;
     frames[id].host_count[node][pair_of(port)]++;
     if (at > frames[id].last_seen) frames[id].last_seen = at;
   endfunction
 
-  function void seen_wire(int id, int node, int port, realtime at);
+  function void seen_wire(int id, int node, int port, realtime at, int bytes = 1500);
+    rc_frame_rec frame;
     if (!frames.exists(id)) begin
       unknown_seen++;
       return;
     end
-    if (frames[id].wire_count[node][port] == 0 || at < frames[id].wire_first[node][port])
-      frames[id].wire_first[node][port] = at;
-    frames[id].wire_count[node][port]++;
-    if (at > frames[id].last_seen) frames[id].last_seen = at;
+    frame = frames[id];
+    if (frame.wire_count[node][port] == 0 || at < frame.wire_first[node][port])
+      frame.wire_first[node][port] = at;
+    if (frame.wire_count[node][port] == 0 || at > frame.wire_last[node][port])
+      frame.wire_last[node][port] = at;
+    frame.wire_count[node][port]++;
+    if ((bytes + 24) * 8ns > frame.line_time) frame.line_time = (bytes + 24) * 8ns;
+    if (at > frame.last_seen) frame.last_seen = at;
   endfunction
 
   static function int pair_of(int port);
@@ -237,15 +264,126 @@ class rsp_model_reconfig;
     return 1'b1;
   endfunction
 
+  // SPANS
+  // The span of a node is the time within which it may decide anything about the current frame.
+  // It runs from the frame's first copy on a receive line of the node, or from the send time at
+  // the source, to SETTLE after the frame's last copy in or out of the node, and further while a
+  // port of the node may still hold a copy it never sent. A node that saw no copy takes the span
+  // of the node before it on a path, or the frame's window when no path reaches it.
+  realtime span_from[RC_NODES];
+  realtime span_to[RC_NODES];
+  realtime source_to;  // the source's span without the copies that come back to it
+  bit span_seen[RC_NODES];
+  bit walk_seen[RC_NODES];
+  realtime walk_from[RC_NODES];
+  realtime walk_to[RC_NODES];
+
+  // Port of another node whose transmit lines are the receive lines of a ring port
+  static function void feeder(int node, int port, output int peer, output int peer_port);
+    if (port == 0) begin
+      peer = (node + RC_NODES - 1) % RC_NODES;
+      peer_port = 1;
+    end else if (port == 1) begin
+      peer = (node + 1) % RC_NODES;
+      peer_port = 0;
+    end else begin
+      peer = node ^ 1;
+      peer_port = port;
+    end
+  endfunction
+
+  function void node_span(rc_frame_rec frame, int node);
+    realtime from = (node == frame.node) ? frame.sent_at : 1.0e18;
+    realtime to = frame.sent_at;
+    bit arrived[4];
+    span_seen[node] = node == frame.node;
+    walk_seen[node] = 1'b0;
+    for (int port = 0; port < 4; port++) begin
+      int peer;
+      int peer_port;
+      feeder(node, port, peer, peer_port);
+      arrived[port] = frame.wire_count[peer][peer_port] > 0;
+      if (!arrived[port]) continue;
+      span_seen[node] = 1'b1;
+      if (frame.wire_first[peer][peer_port] < from) from = frame.wire_first[peer][peer_port];
+      if (frame.wire_last[peer][peer_port] + frame.line_time > to)
+        to = frame.wire_last[peer][peer_port] + frame.line_time;
+    end
+    if (!span_seen[node]) return;
+    for (int port = 0; port < NUM_GMII; port++) begin
+      if (frame.wire_count[node][port] > 0 && frame.wire_last[node][port] + frame.line_time > to)
+        to = frame.wire_last[node][port] + frame.line_time;
+    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (frame.host_count[node][pair] > 0 && frame.host_last[node][pair] > to)
+        to = frame.host_last[node][pair];
+    end
+    for (int port = 0; port < 4; port++) begin
+      realtime held = owed(frame, node, port, from, arrived);
+      if (held > to) to = held;
+    end
+
+    // The source decides the frame's copies before they first leave it.
+    if (node == frame.node) begin
+      source_to = frame.sent_at;
+      for (int port = 0; port < NUM_GMII; port++) begin
+        if (frame.wire_count[node][port] > 0 &&
+            frame.wire_first[node][port] + frame.line_time > source_to)
+          source_to = frame.wire_first[node][port] + frame.line_time;
+        if (port < 4 && owed(frame, node, port, from, arrived) > source_to)
+          source_to = owed(frame, node, port, from, arrived);
+      end
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        if (frame.host_count[node][pair] > 0 && frame.host_last[node][pair] > source_to)
+          source_to = frame.host_last[node][pair];
+      end
+      if (source_to < 1.0e18) source_to += SETTLE;
+    end
+    span_from[node] = from;
+    span_to[node] = (to >= 1.0e18) ? to : to + SETTLE;
+  endfunction
+
+  // Until when a ring port may have held a copy of the frame that it never sent. At the source a
+  // copy waits until a later frame of the same stream left the port. Elsewhere a copy is owed by
+  // the port opposite the one it came in on, unless a copy came in on the port itself or the
+  // frame was for this node alone, and ring copies leave a port in about the order they came in.
+  function realtime owed(rc_frame_rec frame, int node, int port, realtime from, bit arrived[4]);
+    int pair = pair_of(port);
+    rc_pair_cfg_t cfg = cfg_at(node, pair, from);
+    if (frame.wire_count[node][port] > 0 || !cfg.enable[port%2]) return 0.0;
+    if (node == frame.node) begin
+      if (pair != frame.pair && !joined(node, from, from)) return 0.0;
+      return frame.leave_by[port];
+    end
+    if (arrived[port] || !arrived[port^1] || frame.dst == cfg.addr) return 0.0;
+    return egress_wait(frame, node, port);
+  endfunction
+
+  // Span of a node reached on a walk, from the node before it when it saw no copy
+  function void hop_span(int node, realtime before_from, realtime before_to, output realtime from,
+                         output realtime to);
+    if (span_seen[node]) begin
+      from = span_from[node];
+      to   = span_to[node];
+      return;
+    end
+    from = before_from;
+    to   = before_to;
+    if (!walk_seen[node] || from < walk_from[node]) walk_from[node] = from;
+    if (!walk_seen[node] || to > walk_to[node]) walk_to[node] = to;
+    walk_seen[node] = 1'b1;
+  endfunction
+
   // The nodes and pairs that a frame reaches on a clean path: every node on the way, the ends
-  // included, stays untouched and passes the frame on under its configuration at the send time.
+  // included, is untouched over its span and passes the frame on under its configuration then.
   // A standing QuadBox sends a frame that reaches it on one ring into the other, and a QuadBox's
   // own host frame goes into both rings.
-  function void reach_all(rc_frame_rec frame, realtime from, realtime to,
-                          output bit reach[RC_NODES][NUM_PAIRS]);
+  function void reach_all(rc_frame_rec frame, output bit reach[RC_NODES][NUM_PAIRS]);
     bit entered[RC_NODES][NUM_PAIRS];
     int todo_node[$];
     int todo_pair[$];
+    realtime todo_from[$];
+    realtime todo_to[$];
     foreach (reach[node, pair]) begin
       reach[node][pair]   = 1'b0;
       entered[node][pair] = 1'b0;
@@ -253,28 +391,39 @@ class rsp_model_reconfig;
     entered[frame.node][frame.pair] = 1'b1;
     todo_node.push_back(frame.node);
     todo_pair.push_back(frame.pair);
-    if (quadbox_host_both && !frame.from_link && standing(frame.node, from, to)) begin
+    todo_from.push_back(frame.sent_at);
+    todo_to.push_back(source_to);
+    if (quadbox_host_both && !frame.from_link && standing(frame.node, frame.sent_at, source_to)) begin
       entered[frame.node][1-frame.pair] = 1'b1;
       todo_node.push_back(frame.node);
       todo_pair.push_back(1 - frame.pair);
+      todo_from.push_back(frame.sent_at);
+      todo_to.push_back(source_to);
     end
 
     while (todo_node.size() > 0) begin
       int start = todo_node.pop_front();
       int pair = todo_pair.pop_front();
-      rc_pair_cfg_t first = cfg_at(start, pair, frame.sent_at);
+      realtime start_from = todo_from.pop_front();
+      realtime start_to = todo_to.pop_front();
+      rc_pair_cfg_t first = cfg_at(start, pair, start_from);
 
       // Ring of four, both ways round from the node that sends
       if (pair == 0) begin
         for (int step = -1; step <= 1; step += 2) begin
           int at = start;
           int out_port = (step > 0) ? 1 : 0;
+          realtime before_from = start_from;
+          realtime before_to = start_to;
           if (!first.enable[out_port]) continue;
-          if (start == frame.node && !left_source(frame, 0, out_port, from, to)) continue;
+          if (start == frame.node && !left_source(frame, 0, out_port)) continue;
           for (int hop = 1; hop < RC_NODES; hop++) begin
             rc_pair_cfg_t cfg;
-            at  = (at + step + RC_NODES) % RC_NODES;
-            cfg = cfg_at(at, 0, frame.sent_at);
+            realtime from;
+            realtime to;
+            at = (at + step + RC_NODES) % RC_NODES;
+            hop_span(at, before_from, before_to, from, to);
+            cfg = cfg_at(at, 0, from);
             if (touched(at, 0, from, to) || !cfg.enable[out_port^1]) break;
             if (cfg.addr == frame.src) break;
             reach[at][0] = 1'b1;
@@ -283,30 +432,39 @@ class rsp_model_reconfig;
               entered[at][1] = 1'b1;
               todo_node.push_back(at);
               todo_pair.push_back(1);
+              todo_from.push_back(from);
+              todo_to.push_back(to);
             end
             if (!cfg.enable[out_port]) break;
+            before_from = from;
+            before_to   = to;
           end
         end
       end else begin
         // Network of two: the other node, over either cable
         int peer = start ^ 1;
-        rc_pair_cfg_t cfg = cfg_at(peer, 1, frame.sent_at);
+        realtime from;
+        realtime to;
+        rc_pair_cfg_t cfg;
         bit cable_ok = 1'b0;
+        hop_span(peer, start_from, start_to, from, to);
+        cfg = cfg_at(peer, 1, from);
         if (touched(peer, 1, from, to) || !same_kind(first.mode, cfg.mode)) continue;
         for (int role = 0; role < 2; role++) begin
           if (first.enable[role] && cfg.enable[role] &&
-              (start != frame.node || left_source(frame, 1, role, from, to)))
+              (start != frame.node || left_source(frame, 1, role)))
             cable_ok = 1'b1;
         end
         if (!cable_ok) continue;
         if (cfg.addr == frame.src) continue;
         reach[peer][1] = 1'b1;
-        if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(
-                peer, from, to
-            ) && !entered[peer][0]) begin
+        if (cfg.mode != MODE_PRP && frame.dst != cfg.addr && standing(peer, from, to) &&
+            !entered[peer][0]) begin
           entered[peer][0] = 1'b1;
           todo_node.push_back(peer);
           todo_pair.push_back(0);
+          todo_from.push_back(from);
+          todo_to.push_back(to);
         end
       end
     end
@@ -314,17 +472,22 @@ class rsp_model_reconfig;
 
   function int expect_at(rc_frame_rec frame, int node, int pair, int kind, realtime from,
                          realtime to, bit reach[RC_NODES][NUM_PAIRS]);
-    rc_pair_cfg_t cfg = cfg_at(node, pair, frame.sent_at);
-    bit source_clean = !touched(frame.node, frame.pair, from, to);
+    rc_pair_cfg_t cfg = cfg_at(node, pair, span_from[node]);
+    bit source_clean = !touched(frame.node, frame.pair, frame.sent_at, source_to);
+    bit box = standing(node, span_from[node], span_to[node]);
     bit reached = reach[node][pair];
     if (!takes(frame, node, kind, cfg)) return EXPECT_NONE;
 
     // The host of a standing QuadBox takes a frame once from either ring.
-    if (kind == HOST && standing(node, from, to)) reached = reach[node][0] || reach[node][1];
-    if (node == frame.node && (pair == frame.pair || standing(node, from, to))) begin
+    if (kind == HOST && box) reached = reach[node][0] || reach[node][1];
+    if (node == frame.node && (pair == frame.pair || box)) begin
       // A host frame never comes back to its own host, and an interlink frame never goes back
-      // out of its interlink. The other local copy needs no path.
-      if ((kind == HOST) != frame.from_link) return EXPECT_NONE;
+      // out of its interlink. The other local copy needs no path. The test takes a new source
+      // address only when its change is done, so a host frame sent in between is not the node's
+      // own when it comes back.
+      if ((kind == HOST) != frame.from_link) return frame.src == cfg_at(
+          frame.node, frame.pair, frame.sent_at
+      ).addr ? EXPECT_NONE : EXPECT_ANY;
       return EXPECT_ONE;
     end
     if (source_clean && reached) return EXPECT_ONE;
@@ -366,22 +529,22 @@ class rsp_model_reconfig;
   // First copy on the receive lines of any ring port of a node, from the fixed cabling
   function realtime arrival(rc_frame_rec frame, int node);
     realtime first = 1.0e18;
-    int from_node[4] = '{(node + 3) % RC_NODES, (node + 1) % RC_NODES, node ^ 1, node ^ 1};
-    int from_port[4] = '{1, 0, 2, 3};
-    for (int i = 0; i < 4; i++) begin
-      if (frame.wire_count[from_node[i]][from_port[i]] > 0 &&
-          frame.wire_first[from_node[i]][from_port[i]] < first)
-        first = frame.wire_first[from_node[i]][from_port[i]];
+    for (int port = 0; port < 4; port++) begin
+      int peer;
+      int peer_port;
+      feeder(node, port, peer, peer_port);
+      if (frame.wire_count[peer][peer_port] > 0 && frame.wire_first[peer][peer_port] < first)
+        first = frame.wire_first[peer][peer_port];
     end
     return first;
   endfunction
 
-  // Ring copies to an interlink are decided at their end and leave in that order. The interlink
-  // gets every frame of its ring and runs near its line rate, so a copy can wait there long after
-  // its last sighting elsewhere.
-  function void bound_link_departures();
+  // Ring copies to a port are decided at their header or end and leave in about that order. An
+  // interlink gets every frame of its ring and runs near its line rate, so a copy can wait there
+  // long after its last sighting elsewhere.
+  function void bound_egress();
     for (int node = 0; node < RC_NODES; node++) begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int port = 0; port < NUM_GMII; port++) begin
         realtime arrived[$];
         realtime left[$];
         int order[$];
@@ -389,26 +552,42 @@ class rsp_model_reconfig;
         foreach (frames[id]) begin
           rc_frame_rec frame = frames[id];
           realtime at;
-          if (frame.node == node || frame.wire_count[node][link_port(pair)] == 0) continue;
+          if (frame.node == node || frame.wire_count[node][port] == 0) continue;
           at = arrival(frame, node);
           if (at >= 1.0e18) continue;
           arrived.push_back(at);
-          left.push_back(frame.wire_first[node][link_port(pair)]);
+          left.push_back(frame.wire_first[node][port]);
         end
         foreach (arrived[i]) order.push_back(i);
         order.sort(i) with (arrived[i]);
-        link_arrived[node][pair].delete();
-        link_left_by[node][pair].delete();
+        out_arrived[node][port].delete();
+        out_left_by[node][port].delete();
         foreach (order[i]) begin
-          link_arrived[node][pair].push_back(arrived[order[i]]);
-          link_left_by[node][pair].push_back(0.0);
+          out_arrived[node][port].push_back(arrived[order[i]]);
+          out_left_by[node][port].push_back(0.0);
         end
         for (int i = order.size() - 1; i >= 0; i--) begin
           if (left[order[i]] < earliest) earliest = left[order[i]];
-          link_left_by[node][pair][i] = earliest;
+          out_left_by[node][port][i] = earliest;
         end
       end
     end
+  endfunction
+
+  // Until when a ring copy that never left a port of another node may have waited there: until
+  // a ring copy that reached the node more than one longest frame later left that port
+  function realtime egress_wait(rc_frame_rec frame, int node, int port);
+    realtime after = arrival(frame, node) + LONGEST_FRAME;
+    int low = 0;
+    int high = out_arrived[node][port].size();
+    if (after >= 1.0e18) return 0.0;
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (out_arrived[node][port][middle] > after) high = middle;
+      else low = middle + 1;
+    end
+    if (low == out_arrived[node][port].size()) return 1.0e18;
+    return out_left_by[node][port][low];
   endfunction
 
   // Until when a copy that never left an interlink may have waited there
@@ -418,27 +597,18 @@ class rsp_model_reconfig;
       if (frame.sent_at + UNSEEN_WINDOW > limit) limit = frame.sent_at + UNSEEN_WINDOW;
       if (frame.leave_by[link_port(pair)] > limit) limit = frame.leave_by[link_port(pair)];
     end else if (node != frame.node) begin
-      realtime after = arrival(frame, node) + LONGEST_FRAME;
-      int low = 0;
-      int high = link_arrived[node][pair].size();
-      if (after >= 1.0e18) return limit;
-      while (low < high) begin
-        int middle = (low + high) / 2;
-        if (link_arrived[node][pair][middle] > after) high = middle;
-        else low = middle + 1;
-      end
-      if (low == link_arrived[node][pair].size()) return 1.0e18;
-      if (link_left_by[node][pair][low] > limit) limit = link_left_by[node][pair][low];
+      realtime held = egress_wait(frame, node, link_port(pair));
+      if (held > limit) limit = held;
     end
     return limit;
   endfunction
 
-  // Whether the copy into a ring port of the source left it, or the source's pair stayed
-  // untouched for as long as the copy may have waited there
-  function bit left_source(rc_frame_rec frame, int pair, int role, realtime from, realtime to);
+  // Whether the copy into a ring port of the source left it, or the source stayed untouched for
+  // as long as the copy may have waited there, which its span covers
+  function bit left_source(rc_frame_rec frame, int pair, int role);
     int port = 2 * pair + role;
     if (frame.wire_count[frame.node][port] > 0) return 1'b1;
-    return !touched(frame.node, pair, from, frame.leave_by[port] > to ? frame.leave_by[port] : to);
+    return !touched(frame.node, pair, frame.sent_at, source_to);
   endfunction
 
   function void fail(string message, int max_report);
@@ -447,7 +617,7 @@ class rsp_model_reconfig;
 
   function void check(int max_report = 40);
     bound_departures();
-    bound_link_departures();
+    bound_egress();
     foreach (frames[id]) begin
       rc_frame_rec frame = frames[id];
       realtime from = frame.sent_at;
@@ -456,9 +626,20 @@ class rsp_model_reconfig;
       bit [2:0] nets = reachable_networks(network_of(frame.node, frame.pair), from, to);
       bit changing = quadbox_changing(from, to);
       bit reach[RC_NODES][NUM_PAIRS];
-      reach_all(frame, from, to, reach);
+
+      // Spans of the nodes, then the paths, which give the spans of nodes that saw no copy
+      for (int node = 0; node < RC_NODES; node++) node_span(frame, node);
+      reach_all(frame, reach);
       for (int node = 0; node < RC_NODES; node++) begin
-        bit box = standing(node, from, to);
+        if (span_seen[node]) continue;
+        span_from[node] = walk_seen[node] ? walk_from[node] : from;
+        span_to[node]   = walk_seen[node] ? walk_to[node] : to;
+      end
+
+      for (int node = 0; node < RC_NODES; node++) begin
+        realtime node_from = span_from[node];
+        realtime node_to = span_to[node];
+        bit box = standing(node, node_from, node_to);
         for (int pair = 0; pair < NUM_PAIRS; pair++) begin
           for (int kind = HOST; kind <= LINK; kind++) begin
             int count = (kind == HOST) ? frame.host_count[node][pair] :
@@ -470,9 +651,10 @@ class rsp_model_reconfig;
             bit own_link = kind == LINK && node == frame.node && pair == frame.pair
                 && !frame.from_link;
             realtime to_dest = (kind == LINK && count == 0) ? link_wait(
-                frame, node, pair, own_link, to
-            ) : to;
-            bit pair_touched = touched(node, pair, from, to_dest);
+                frame, node, pair, own_link, node_to
+            ) : node_to;
+            bit split = mixed(frame, node, pair, node_from, to_dest);
+            bit pair_touched = split || touched(node, pair, node_from, to_dest);
             string where = $sformatf(
                 "frame %0d (n%0d pair %0d %s to %012x, sent at %0.1f ns): %s of n%0d pair %0d",
                 id,
@@ -502,35 +684,39 @@ class rsp_model_reconfig;
               continue;
             end
             if (pair_touched) begin
-              if (count > 1 && renumbered(node, pair, from, to)) touched_twice++;
+              if (count > 1 && (split || renumbered(node, pair, node_from, to_dest)))
+                touched_twice++;
               else if (count > 1) begin
                 duplicated++;
                 fail($sformatf("%s got %0d copies while only a port of it was changed", where, count
                      ), max_report);
               end
               if (takes(
-                      frame, node, kind, cfg_at(node, pair, from)
+                      frame, node, kind, cfg_at(node, pair, node_from)
                   ) || takes(
-                      frame, node, kind, cfg_at(node, pair, to)
+                      frame, node, kind, cfg_at(node, pair, to_dest)
                   ))
                 loose++;
               continue;
             end
             if (count > 1) begin
               duplicated++;
-              fail($sformatf("%s got %0d copies", where, count), max_report);
+              fail($sformatf("%s got %0d copies (span %0.1f to %0.1f ns)", where, count, node_from,
+                             node_to), max_report);
               continue;
             end
             expected = expect_at(frame, node, pair, kind, from, to, reach);
             if (expected == EXPECT_NONE && count != 0) begin
               stray++;
-              fail($sformatf("%s got a copy it must not get", where), max_report);
+              fail($sformatf("%s got a copy it must not get (span %0.1f to %0.1f ns)", where,
+                             node_from, node_to), max_report);
             end else if (expected == EXPECT_ONE) begin
               checked++;
               any_checked = 1'b1;
               if (count == 0) begin
                 lost++;
-                fail($sformatf("%s got no copy (window to %0.1f ns)", where, to), max_report);
+                fail($sformatf("%s got no copy (span %0.1f to %0.1f ns)", where, node_from, to_dest
+                     ), max_report);
               end else arrived++;
             end else if (expected == EXPECT_ANY) loose++;
           end
@@ -541,7 +727,8 @@ class rsp_model_reconfig;
       for (int node = 0; node < RC_NODES; node++) begin
         for (int port = 0; port < NUM_GMII; port++) begin
           int count = frame.wire_count[node][port];
-          if (count <= 1 || renumbered(node, pair_of(port), from, to)) continue;
+          if (count <= 1 || renumbered(node, pair_of(port), span_from[node], span_to[node]))
+            continue;
           if (pair_of(port) != frame.pair && changing) continue;
           if (port < 4) begin
             duplicated++;

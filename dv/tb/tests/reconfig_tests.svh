@@ -1,7 +1,8 @@
 // RECONFIGURATION UNDER LOAD
 
 localparam bit [15:0] RC_MAGIC = 16'h5243;
-localparam realtime RC_GUARD = 1us;  // after a commit is done, before the pair counts as settled
+localparam realtime RC_GUARD = 1us;  // after a commit is done, before the next change of the pair
+localparam realtime RC_RACE = 400ns;  // from an SFD to its first word at the classifier, at most
 localparam int RC_GROUP_PCT = 85;
 localparam int RC_SAN_PCT = 55;  // share of a RedBox's traffic that comes from its interlink
 localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
@@ -68,14 +69,38 @@ task automatic rc_land_in_frame(int node, int pair);
   #($urandom_range(500, 100) * 1ns);
 endtask
 
+// Time by which every port of `mask` has taken its new set. A port takes it at its first ingress
+// frame boundary after the COMMIT write, so a frame on its receive lines that starts before the
+// write has ended, or up to RC_RACE after, may hold the old set to the frame's end. The lines
+// are left to go idle first, since the monitor records a frame at its end.
+task automatic rc_adopted(int node, bit [6:0] mask, realtime written, realtime written_end,
+                          output realtime adopted);
+  realtime limit = written_end + RC_RACE;
+  if ($realtime < limit) #(limit - $realtime);
+  adopted = limit;
+  for (int port = 0; port < NUM_GMII; port++) begin
+    rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+    realtime give_up = $realtime + 15us;
+    if (!mask[port]) continue;
+    while (phy.vif.line_dv === 1'b1 && $realtime < give_up) #8ns;
+    for (int i = phy.delivered.size() - 1; i >= 0; i--) begin
+      rsp_frame frame = phy.delivered[i];
+      realtime ends = frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns;
+      if (ends <= written) break;
+      if (frame.sfd_time <= limit && ends + RC_RACE > adopted) adopted = ends + RC_RACE;
+    end
+  end
+endtask
+
 // Shadow writes of the pairs in `pairs`, one COMMIT write for all their ports, then COMMIT and
 // the domains' rounds polled until all are done
 task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair_cfg_t cfgs[2],
-                               bit mid_frame, output realtime written);
+                               bit mid_frame, output realtime written, output realtime adopted);
   bit [6:0] mask = 0;
   bit [31:0] pending;
   bit [31:0] domain;
   bit [1:0] rounds;
+  realtime written_end;
   longint start = rsp_tb_env::node(node).cycle_count;
   bit in_frame = 1'b0;
   int first = pairs[0] ? 0 : 1;
@@ -92,6 +117,7 @@ task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair
   if (mid_frame) rc_land_in_frame(node, first);
   written = $realtime;
   rc_write(node, REG_COMMIT, {25'h0, mask});
+  written_end = $realtime;
   for (int pair = 0; pair < NUM_PAIRS; pair++) begin
     if (!pairs[pair]) continue;
     in_frame |= rsp_tb_env::phy(
@@ -115,29 +141,32 @@ task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair
                     pending[6:0],
                     domain
                     ));
+  rc_adopted(node, mask, written, written_end, adopted);
 endtask
 
 task automatic rc_commit(int node, int pair, rsp_model_pkg::rc_pair_cfg_t cfg, bit mid_frame,
-                         output realtime written);
+                         output realtime written, output realtime adopted);
   rsp_model_pkg::rc_pair_cfg_t cfgs[2];
   cfgs[pair] = cfg;
-  rc_commit_pairs(node, 2'(1 << pair), cfgs, mid_frame, written);
+  rc_commit_pairs(node, 2'(1 << pair), cfgs, mid_frame, written, adopted);
 endtask
 
 // One change of one or more nodes of a pair, committed node by node. The nodes count as touched
-// from the start of the first COMMIT write to RC_GUARD after the last commit is done. Shadow
-// writes change nothing that forwarding sees.
+// from the start of the first COMMIT write until every port named has taken its new set, so a
+// network of two stays touched while its nodes are in different modes. Shadow writes change
+// nothing that forwarding sees.
 task automatic rc_apply(int nodes[$], int pair, rsp_model_pkg::rc_pair_cfg_t cfgs[$], string kind);
   realtime from = -1.0;
-  realtime to;
+  realtime to = 0.0;
   bit mid_frame = $urandom_range(99) < RC_MID_FRAME_PCT;
   foreach (nodes[i]) rc_busy[nodes[i]][pair] = 1'b1;
   foreach (nodes[i]) begin
     realtime written;
-    rc_commit(nodes[i], pair, cfgs[i], mid_frame, written);
+    realtime adopted;
+    rc_commit(nodes[i], pair, cfgs[i], mid_frame, written, adopted);
     if (from < 0.0) from = written;
+    if (adopted > to) to = adopted;
   end
-  to = $realtime + RC_GUARD;
   foreach (nodes[i]) begin
     rc_model.touch(
         nodes[i], pair, from, to,
@@ -278,8 +307,7 @@ task automatic rc_quadbox_change(int node);
     end
     rc_busy[node][0] = 1'b1;
     rc_busy[node][1] = 1'b1;
-    rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from);
-    to = $realtime + RC_GUARD;
+    rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from, to);
     if (give) rc_model.rings_joined(node, from);
     else rc_model.rings_parted(node, to);
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -486,7 +514,7 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
         end
         if (id < 0) continue;
         if (frame.fcs_ok && frame.sfd_seen && !frame.er_seen)
-          rc_model.seen_wire(id, node, port, frame.sfd_time);
+          rc_model.seen_wire(id, node, port, frame.sfd_time, frame.data.size());
         else rc_model.seen_errored++;
       end
       share = busy / ((to - from) / 1ns);
