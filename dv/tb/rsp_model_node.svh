@@ -164,6 +164,7 @@ class rsp_model_node;
   realtime race_window = 400ns;
 
   rsp_model_entry table_entries[string];
+  int table_epoch = 0;  // membership commits replayed, each of which starts a new epoch
   rsp_model_rx key_frames[string][$];  // every received copy of a key, for races
   rsp_model_rx port_frames[int][$];  // every received frame of each port
   rsp_model_event events[$];
@@ -459,9 +460,16 @@ class rsp_model_node;
     return 1'b0;
   endfunction
 
-  function rsp_model_entry entry(string key);
-    if (!table_entries.exists(key)) table_entries[key] = new();
-    return table_entries[key];
+  // Pair 1 has a domain of its own unless it is a QuadBox pair. Only a QuadBox that parts
+  // brings one key into both domains.
+  function rsp_model_entry entry(string key, int domain = 0);
+    string slot = (domain == 0) ? key : {key, "/domain1"};
+    if (!table_entries.exists(slot)) table_entries[slot] = new();
+    return table_entries[slot];
+  endfunction
+
+  function int domain_of(rsp_model_rx rx);
+    return (rx.mode == rsp_pkg::MODE_QUADBOX) ? 0 : pair_of(rx.port);
   endfunction
 
   // INPUT EVENTS
@@ -605,7 +613,7 @@ class rsp_model_node;
       rx.ring_out = -2;
       return;
     end
-    if (mode[pair] == rsp_pkg::MODE_QUADBOX || quadbox.in_flux(rx.hdr_time, rx.end_time)) begin
+    if (mode[pair] == rsp_pkg::MODE_QUADBOX || quadbox.in_flux(rx)) begin
       quadbox.header(rx);
       return;
     end
@@ -638,7 +646,7 @@ class rsp_model_node;
   endfunction
 
   function void grant_header(rsp_model_rx rx);
-    rsp_model_entry ent = entry(rx.key);
+    rsp_model_entry ent = entry(rx.key, domain_of(rx));
     int port = rx.ring_out;
     bit unsure = (rx.hdr_time - ent.changed[port]) < race_window || near_other(
         rx, rx.hdr_time, port
@@ -665,7 +673,9 @@ class rsp_model_node;
     bit deliver = port >= rsp_pkg::NUM_RING;
     out.fcs_ok = rx.good;
     add(port, out, must, deliver, cut, rx.port, rx.frame.sfd_time, rx.frame.ptp_correction());
-    expected[$].key = rx.key;
+
+    // An entry of an earlier epoch never discards a frame, so each epoch may send a key once.
+    expected[$].key = (table_epoch == 0) ? rx.key : $sformatf("%s/%0d", rx.key, table_epoch);
   endfunction
 
   // END TIME
@@ -698,7 +708,7 @@ class rsp_model_node;
       quadbox.finish(rx);
       return;
     end
-    ent = entry(rx.key);
+    ent = entry(rx.key, domain_of(rx));
     if (!rx.good) begin
       for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin
         if (rx.granted[p] && ent.state[p] == rsp_pkg::PST_PROV)
@@ -788,7 +798,7 @@ class rsp_model_node;
     end
 
     if (keep_number) begin
-      rsp_model_entry ent = entry(rx.key);
+      rsp_model_entry ent = entry(rx.key, domain_of(rx));
       bit [6:0] late = '0;
       ent.set(rx.port, rsp_pkg::PST_FIRM, rx.end_time);
       for (int side = 0; side < 2; side++) late[2*pair+side] = enable[2*pair+side];
@@ -832,7 +842,10 @@ class rsp_model_node;
   // A frame this node numbered itself is registered with path 0 (the PTP flag kept) and marked
   // sent on both ring ports, the host and the interlink.
   function void register(int pair, bit [47:0] src, bit [15:0] number, bit is_ptp, realtime now);
-    rsp_model_entry ent = entry($sformatf("%012h/%04h/%0d/0", src, number, is_ptp));
+    rsp_model_entry ent = entry(
+        $sformatf("%012h/%04h/%0d/0", src, number, is_ptp),
+        (mode[pair] == rsp_pkg::MODE_QUADBOX) ? 0 : pair
+    );
     ent.set(2 * pair, rsp_pkg::PST_FIRM, now);
     ent.set(2 * pair + 1, rsp_pkg::PST_FIRM, now);
     ent.set(interlink_of(pair), rsp_pkg::PST_FIRM, now);

@@ -273,7 +273,7 @@ class rsp_model_stepconv;
 
   // The released Sync is decided as a store-and-forward frame now, with its table request.
   function void release_sync(rsp_model_rx sync, rsp_model_rx follow_up, bit sure);
-    rsp_model_entry ent = node.entry(sync.key);
+    rsp_model_entry ent = node.entry(sync.key, node.domain_of(sync));
     realtime now = follow_up.end_time;
     bit [rsp_pkg::NUM_PORTS-1:0] wanted = '0;
     converted += sure;

@@ -5,12 +5,6 @@
 class rsp_model_quadbox;
   rsp_model_node node;
 
-  // Commits that change QuadBox membership land on each port at its own frame boundary, so
-  // frames that meet such a commit may take either set. Their copies are left open, and the
-  // epoch change may let a second copy through.
-  realtime flux_from[$];
-  realtime flux_to[$];
-
   // Membership commits made during traffic, from the model's commit time to the end of the
   // COMMIT write, with the QuadBox pairs before and after
   realtime commit_from[$];
@@ -18,15 +12,11 @@ class rsp_model_quadbox;
   bit [rsp_pkg::NUM_PAIRS-1:0] member_before[$];
   bit [rsp_pkg::NUM_PAIRS-1:0] member_after[$];
   bit commit_seen[$];  // the replay has applied it
+  realtime commit_last[int];  // the last ring port's adoption, once worked out
   int host_open = 0;  // host frames whose copies into the other ring a commit left open
 
   function new(rsp_model_node owner);
     node = owner;
-  endfunction
-
-  function void add_flux(realtime from, realtime to);
-    flux_from.push_back(from);
-    flux_to.push_back(to);
   endfunction
 
   function void add_commit(realtime from, realtime written);
@@ -37,8 +27,21 @@ class rsp_model_quadbox;
     commit_seen.push_back(1'b0);
   endfunction
 
-  function bit in_flux(realtime from, realtime to);
-    foreach (flux_from[i]) if (from <= flux_to[i] && to >= flux_from[i]) return 1'b1;
+  // Commits that change QuadBox membership land on each port at its own frame boundary. A ring
+  // frame meets one when its first word, or a decision up to the race window after its end, may
+  // fall between the commit and the last ring port's adoption. It may then take either set, so
+  // its copies are left open, and the epoch change may let a second copy through.
+  function bit in_flux(rsp_model_rx rx);
+    foreach (commit_from[k]) begin
+      if (!commit_last.exists(k)) begin
+        commit_last[k] = commit_from[k];
+        for (int port = 0; port < rsp_pkg::NUM_RING; port++) begin
+          if (adopted_by(k, port) > commit_last[k]) commit_last[k] = adopted_by(k, port);
+        end
+      end
+      if (rx.frame.sfd_time <= commit_last[k] && rx.end_time + node.race_window >= commit_from[k])
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -74,7 +77,10 @@ class rsp_model_quadbox;
       member_after[k]  = now;
       commit_seen[k]   = 1'b1;
     end
-    if (was != now) node.table_entries.delete();
+    if (was != now) begin
+      node.table_entries.delete();
+      node.table_epoch++;
+    end
   endfunction
 
   // ADOPTION OF A COMMIT
@@ -115,7 +121,7 @@ class rsp_model_quadbox;
     bit sole = frame.dst() == rx.node_addr;
     bit forward;
     rx.mode = rsp_pkg::MODE_QUADBOX;
-    rx.flux = in_flux(rx.hdr_time, rx.end_time) || key_met_flux(rx);
+    rx.flux = in_flux(rx) || key_met_flux(rx);
     rx.use_table = 1'b1;
     if (frame.is_ptp()) begin
       rx.deliver_host = node.ptp_to_host;

@@ -506,7 +506,6 @@ task automatic qb_commit_during(mode_e mode);
       start = $realtime;
       model.commit_at(start);
       commit_ports(0, 7'h3F);
-      model.quadbox.add_flux(start - 5us, $realtime + 5us);
       model.quadbox.add_commit(start, commit_written_at);
     end
   join
