@@ -2,8 +2,10 @@
 // API
 //   rc = new()
 //   rc.set_config(node, pair, cfg, at)     configuration of a node's pair from `at` on
-//   rc.touch(node, pair, from, to, new_epoch)  ports of the node's pair may take a new set
-//                                          within [from, to], with a new mode or node address
+//   rc.touch(node, pair, from, to, new_epoch, takes_out)  ports of the node's pair may take a
+//                                          new set within [from, to], with a new mode or node
+//                                          address, or with a port out of service
+//   rc.taken(id, from, to)                 the source took the frame in over [from, to]
 //   rc.rings_joined(node, at)              the rings of the node are joined from `at` on
 //   rc.rings_parted(node, at)              and apart again from `at` on
 //   rc.sent(id, node, pair, from_link, dst, src, at)
@@ -39,6 +41,9 @@ class rc_frame_rec;
   realtime        wire_last[RC_NODES][ NUM_GMII];
   realtime        host_last[RC_NODES][NUM_PAIRS];
   realtime        line_time;  // longest copy on a line, preamble and gap included
+  bit             taken;
+  realtime        taken_from;  // first beat at the host port, or SFD at the interlink
+  realtime        taken_to;
   realtime        leave_by[ NUM_GMII];  // a copy queued at the source has left by then
 endclass
 
@@ -48,6 +53,7 @@ class rsp_model_reconfig;
   localparam realtime UNSEEN_WINDOW = 30us;  // window of a frame seen nowhere
   localparam realtime LONGEST_FRAME = 12.5us;  // 1,536 bytes on the line, tag and preamble included
   localparam realtime SETTLE = 1us;  // after a node's last copy of a frame, for its decisions
+  localparam realtime RACE = 400ns;  // from a local frame's last beat or end to its decision
   localparam int HOST = 0;
   localparam int LINK = 1;
   localparam int EXPECT_NONE = 0;
@@ -59,6 +65,7 @@ class rsp_model_reconfig;
   realtime touch_from[RC_NODES][NUM_PAIRS][$];
   realtime touch_to[RC_NODES][NUM_PAIRS][$];
   bit touch_epoch[RC_NODES][NUM_PAIRS][$];
+  bit touch_out[RC_NODES][NUM_PAIRS][$];
   realtime joined_from[RC_NODES][$];
   realtime joined_to[RC_NODES][$];
   rc_frame_rec frames[int];
@@ -75,6 +82,8 @@ class rsp_model_reconfig;
   int duplicated;  // at an untouched destination or port
   int stray;  // arrived where the rules send it nowhere
   int loose;  // destinations that may take the frame, left open by a change
+  int loose_here;  // of those, open because their own node was touched or in a mixed network
+  int loose_source;  // because the source was touched
   int touched_twice;  // more than one copy at a touched destination
   int frames_checked;  // frames with at least one destination that had to arrive
   string failures[$];
@@ -85,10 +94,12 @@ class rsp_model_reconfig;
     cfg_from[node][pair].push_back(at);
   endfunction
 
-  function void touch(int node, int pair, realtime from, realtime to, bit new_epoch);
+  function void touch(int node, int pair, realtime from, realtime to, bit new_epoch,
+                      bit takes_out = 1'b1);
     touch_from[node][pair].push_back(from);
     touch_to[node][pair].push_back(to);
     touch_epoch[node][pair].push_back(new_epoch);
+    touch_out[node][pair].push_back(takes_out);
   endfunction
 
   // A QuadBox joins the rings from the first COMMIT write that gives it, since its ports take the
@@ -110,10 +121,11 @@ class rsp_model_reconfig;
     return cfg;
   endfunction
 
-  function bit changed(int node, int pair, realtime from, realtime to, bit epoch_only);
+  function bit changed(int node, int pair, realtime from, realtime to, bit epoch_only,
+                       bit out_only = 1'b0);
     foreach (touch_from[node][pair][i]) begin
-      if ((touch_epoch[node][pair][i] || !epoch_only) && touch_from[node][pair][i] <= to &&
-          touch_to[node][pair][i] >= from)
+      if ((touch_epoch[node][pair][i] || !epoch_only) && (touch_out[node][pair][i] || !out_only)
+          && touch_from[node][pair][i] <= to && touch_to[node][pair][i] >= from)
         return 1'b1;
     end
     return 1'b0;
@@ -130,8 +142,11 @@ class rsp_model_reconfig;
     return 1'b0;
   endfunction
 
-  function bit touched(int node, int pair, realtime from, realtime to);
+  // A node decides a frame within [from, to], and copies it has queued can be flushed until
+  // `held` by a change that takes a port out. Other changes leave queued copies as they are.
+  function bit touched(int node, int pair, realtime from, realtime to, realtime held = 0.0);
     if (changed(node, pair, from, to, 1'b0)) return 1'b1;
+    if (held > to && changed(node, pair, from, held, 1'b0, 1'b1)) return 1'b1;
     return joined(node, from, to) && !standing(node, from, to);
   endfunction
 
@@ -220,6 +235,13 @@ class rsp_model_reconfig;
     if (at > frames[id].last_seen) frames[id].last_seen = at;
   endfunction
 
+  function void taken(int id, realtime from, realtime to);
+    if (!frames.exists(id)) return;
+    frames[id].taken = 1'b1;
+    frames[id].taken_from = from;
+    frames[id].taken_to = to;
+  endfunction
+
   function void seen_wire(int id, int node, int port, realtime at, int bytes = 1500);
     rc_frame_rec frame;
     if (!frames.exists(id)) begin
@@ -266,17 +288,21 @@ class rsp_model_reconfig;
 
   // SPANS
   // The span of a node is the time within which it may decide anything about the current frame.
-  // It runs from the frame's first copy on a receive line of the node, or from the send time at
-  // the source, to SETTLE after the frame's last copy in or out of the node, and further while a
-  // port of the node may still hold a copy it never sent. A node that saw no copy takes the span
+  // It runs from the frame's first copy on a receive line of the node, or from the time the
+  // source took it in, to SETTLE after the frame's last copy into the node or at its host. The
+  // held span goes on while a port of the node may still hold a queued copy, to the copy's
+  // departure or the time by which it would have left. A node that saw no copy takes the spans
   // of the node before it on a path, or the frame's window when no path reaches it.
   realtime span_from[RC_NODES];
   realtime span_to[RC_NODES];
-  realtime source_to;  // the source's span without the copies that come back to it
+  realtime span_held[RC_NODES];
+  realtime source_to;  // the source's spans without the copies that come back to it
+  realtime source_held;
   bit span_seen[RC_NODES];
   bit walk_seen[RC_NODES];
   realtime walk_from[RC_NODES];
   realtime walk_to[RC_NODES];
+  realtime walk_held[RC_NODES];
 
   // Port of another node whose transmit lines are the receive lines of a ring port
   static function void feeder(int node, int port, output int peer, output int peer_port);
@@ -293,8 +319,9 @@ class rsp_model_reconfig;
   endfunction
 
   function void node_span(rc_frame_rec frame, int node);
-    realtime from = (node == frame.node) ? frame.sent_at : 1.0e18;
+    realtime from = (node == frame.node) ? (frame.taken ? frame.taken_from : frame.sent_at) : 1.0e18;
     realtime to = frame.sent_at;
+    realtime held;
     bit arrived[4];
     span_seen[node] = node == frame.node;
     walk_seen[node] = 1'b0;
@@ -310,43 +337,48 @@ class rsp_model_reconfig;
         to = frame.wire_last[peer][peer_port] + frame.line_time;
     end
     if (!span_seen[node]) return;
-    for (int port = 0; port < NUM_GMII; port++) begin
-      if (frame.wire_count[node][port] > 0 && frame.wire_last[node][port] + frame.line_time > to)
-        to = frame.wire_last[node][port] + frame.line_time;
-    end
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       if (frame.host_count[node][pair] > 0 && frame.host_last[node][pair] > to)
         to = frame.host_last[node][pair];
     end
-    for (int port = 0; port < 4; port++) begin
-      realtime held = owed(frame, node, port, from, arrived);
-      if (held > to) to = held;
+    to += SETTLE;
+
+    // The source decides a local frame within RACE of its last beat or end. Without that time
+    // it may decide it until its first copy leaves.
+    if (node == frame.node) begin
+      source_to = frame.taken ? frame.taken_to + RACE : frame.sent_at;
+      source_held = source_to;
+      for (int port = 0; port < NUM_GMII; port++) begin
+        realtime first_out = frame.wire_first[node][port] + frame.line_time;
+        if (frame.wire_count[node][port] == 0) continue;
+        if (!frame.taken && first_out > source_to) source_to = first_out;
+        if (first_out > source_held) source_held = first_out;
+      end
+      for (int port = 0; port < 4; port++) begin
+        if (owed(frame, node, port, from, arrived) > source_held)
+          source_held = owed(frame, node, port, from, arrived);
+      end
+      if (source_to > to) to = source_to;
     end
 
-    // The source decides the frame's copies before they first leave it.
-    if (node == frame.node) begin
-      source_to = frame.sent_at;
-      for (int port = 0; port < NUM_GMII; port++) begin
-        if (frame.wire_count[node][port] > 0 &&
-            frame.wire_first[node][port] + frame.line_time > source_to)
-          source_to = frame.wire_first[node][port] + frame.line_time;
-        if (port < 4 && owed(frame, node, port, from, arrived) > source_to)
-          source_to = owed(frame, node, port, from, arrived);
-      end
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        if (frame.host_count[node][pair] > 0 && frame.host_last[node][pair] > source_to)
-          source_to = frame.host_last[node][pair];
-      end
-      if (source_to < 1.0e18) source_to += SETTLE;
+    held = to;
+    for (int port = 0; port < NUM_GMII; port++) begin
+      if (frame.wire_count[node][port] > 0 && frame.wire_last[node][port] + frame.line_time > held)
+        held = frame.wire_last[node][port] + frame.line_time;
+    end
+    for (int port = 0; port < 4; port++) begin
+      if (owed(frame, node, port, from, arrived) > held) held = owed(frame, node, port, from, arrived);
     end
     span_from[node] = from;
-    span_to[node] = (to >= 1.0e18) ? to : to + SETTLE;
+    span_to[node]   = to;
+    span_held[node] = held;
   endfunction
 
   // Until when a ring port may have held a copy of the frame that it never sent. At the source a
   // copy waits until a later frame of the same stream left the port. Elsewhere a copy is owed by
-  // the port opposite the one it came in on, unless a copy came in on the port itself or the
-  // frame was for this node alone, and ring copies leave a port in about the order they came in.
+  // the port opposite the one it came in on, unless a copy came in on the port itself, the frame
+  // was for this node alone or the pair is a PRP node, and ring copies leave a port in about the
+  // order they came in.
   function realtime owed(rc_frame_rec frame, int node, int port, realtime from, bit arrived[4]);
     int pair = pair_of(port);
     rc_pair_cfg_t cfg = cfg_at(node, pair, from);
@@ -355,22 +387,26 @@ class rsp_model_reconfig;
       if (pair != frame.pair && !joined(node, from, from)) return 0.0;
       return frame.leave_by[port];
     end
-    if (arrived[port] || !arrived[port^1] || frame.dst == cfg.addr) return 0.0;
+    if (cfg.mode == MODE_PRP || arrived[port] || !arrived[port^1] || frame.dst == cfg.addr)
+      return 0.0;
     return egress_wait(frame, node, port);
   endfunction
 
-  // Span of a node reached on a walk, from the node before it when it saw no copy
-  function void hop_span(int node, realtime before_from, realtime before_to, output realtime from,
-                         output realtime to);
+  // Spans of a node reached on a walk, from the node before it when it saw no copy
+  function void hop_span(int node, realtime before_from, realtime before_to, realtime before_held,
+                         output realtime from, output realtime to, output realtime held);
     if (span_seen[node]) begin
       from = span_from[node];
       to   = span_to[node];
+      held = span_held[node];
       return;
     end
     from = before_from;
-    to   = before_to;
+    to   = before_held;
+    held = before_held;
     if (!walk_seen[node] || from < walk_from[node]) walk_from[node] = from;
     if (!walk_seen[node] || to > walk_to[node]) walk_to[node] = to;
+    if (!walk_seen[node] || held > walk_held[node]) walk_held[node] = held;
     walk_seen[node] = 1'b1;
   endfunction
 
@@ -384,21 +420,27 @@ class rsp_model_reconfig;
     int todo_pair[$];
     realtime todo_from[$];
     realtime todo_to[$];
+    realtime todo_held[$];
     foreach (reach[node, pair]) begin
       reach[node][pair]   = 1'b0;
       entered[node][pair] = 1'b0;
     end
     entered[frame.node][frame.pair] = 1'b1;
+    if (!enters(frame)) return;
     todo_node.push_back(frame.node);
     todo_pair.push_back(frame.pair);
-    todo_from.push_back(frame.sent_at);
+    todo_from.push_back(span_from[frame.node]);
     todo_to.push_back(source_to);
-    if (quadbox_host_both && !frame.from_link && standing(frame.node, frame.sent_at, source_to)) begin
+    todo_held.push_back(source_held);
+    if (quadbox_host_both && !frame.from_link && standing(
+            frame.node, span_from[frame.node], source_to
+        )) begin
       entered[frame.node][1-frame.pair] = 1'b1;
       todo_node.push_back(frame.node);
       todo_pair.push_back(1 - frame.pair);
-      todo_from.push_back(frame.sent_at);
+      todo_from.push_back(span_from[frame.node]);
       todo_to.push_back(source_to);
+      todo_held.push_back(source_held);
     end
 
     while (todo_node.size() > 0) begin
@@ -406,6 +448,7 @@ class rsp_model_reconfig;
       int pair = todo_pair.pop_front();
       realtime start_from = todo_from.pop_front();
       realtime start_to = todo_to.pop_front();
+      realtime start_held = todo_held.pop_front();
       rc_pair_cfg_t first = cfg_at(start, pair, start_from);
 
       // Ring of four, both ways round from the node that sends
@@ -415,16 +458,18 @@ class rsp_model_reconfig;
           int out_port = (step > 0) ? 1 : 0;
           realtime before_from = start_from;
           realtime before_to = start_to;
+          realtime before_held = start_held;
           if (!first.enable[out_port]) continue;
           if (start == frame.node && !left_source(frame, 0, out_port)) continue;
           for (int hop = 1; hop < RC_NODES; hop++) begin
             rc_pair_cfg_t cfg;
             realtime from;
             realtime to;
+            realtime held;
             at = (at + step + RC_NODES) % RC_NODES;
-            hop_span(at, before_from, before_to, from, to);
+            hop_span(at, before_from, before_to, before_held, from, to, held);
             cfg = cfg_at(at, 0, from);
-            if (touched(at, 0, from, to) || !cfg.enable[out_port^1]) break;
+            if (touched(at, 0, from, to, held) || !cfg.enable[out_port^1]) break;
             if (cfg.addr == frame.src) break;
             reach[at][0] = 1'b1;
             if (cfg.mode == MODE_PRP || frame.dst == cfg.addr) break;
@@ -434,10 +479,12 @@ class rsp_model_reconfig;
               todo_pair.push_back(1);
               todo_from.push_back(from);
               todo_to.push_back(to);
+              todo_held.push_back(held);
             end
             if (!cfg.enable[out_port]) break;
             before_from = from;
             before_to   = to;
+            before_held = held;
           end
         end
       end else begin
@@ -445,11 +492,12 @@ class rsp_model_reconfig;
         int peer = start ^ 1;
         realtime from;
         realtime to;
+        realtime held;
         rc_pair_cfg_t cfg;
         bit cable_ok = 1'b0;
-        hop_span(peer, start_from, start_to, from, to);
+        hop_span(peer, start_from, start_to, start_held, from, to, held);
         cfg = cfg_at(peer, 1, from);
-        if (touched(peer, 1, from, to) || !same_kind(first.mode, cfg.mode)) continue;
+        if (touched(peer, 1, from, to, held) || !same_kind(first.mode, cfg.mode)) continue;
         for (int role = 0; role < 2; role++) begin
           if (first.enable[role] && cfg.enable[role] &&
               (start != frame.node || left_source(frame, 1, role)))
@@ -465,18 +513,25 @@ class rsp_model_reconfig;
           todo_pair.push_back(0);
           todo_from.push_back(from);
           todo_to.push_back(to);
+          todo_held.push_back(held);
         end
       end
     end
   endfunction
 
+  // A SAN frame enters only through the interlink of a RedBox that has it in service.
+  function bit enters(rc_frame_rec frame);
+    rc_pair_cfg_t cfg = cfg_at(frame.node, frame.pair, span_from[frame.node]);
+    return !frame.from_link || (is_redbox(cfg.mode) && cfg.enable[2]);
+  endfunction
+
   function int expect_at(rc_frame_rec frame, int node, int pair, int kind, realtime from,
                          realtime to, bit reach[RC_NODES][NUM_PAIRS]);
     rc_pair_cfg_t cfg = cfg_at(node, pair, span_from[node]);
-    bit source_clean = !touched(frame.node, frame.pair, frame.sent_at, source_to);
+    bit source_clean = !touched(frame.node, frame.pair, span_from[frame.node], source_to, source_held);
     bit box = standing(node, span_from[node], span_to[node]);
     bit reached = reach[node][pair];
-    if (!takes(frame, node, kind, cfg)) return EXPECT_NONE;
+    if (!takes(frame, node, kind, cfg) || (!enters(frame) && source_clean)) return EXPECT_NONE;
 
     // The host of a standing QuadBox takes a frame once from either ring.
     if (kind == HOST && box) reached = reach[node][0] || reach[node][1];
@@ -608,7 +663,7 @@ class rsp_model_reconfig;
   function bit left_source(rc_frame_rec frame, int pair, int role);
     int port = 2 * pair + role;
     if (frame.wire_count[frame.node][port] > 0) return 1'b1;
-    return !touched(frame.node, pair, frame.sent_at, source_to);
+    return !touched(frame.node, pair, span_from[frame.node], source_to, source_held);
   endfunction
 
   function void fail(string message, int max_report);
@@ -634,6 +689,7 @@ class rsp_model_reconfig;
         if (span_seen[node]) continue;
         span_from[node] = walk_seen[node] ? walk_from[node] : from;
         span_to[node]   = walk_seen[node] ? walk_to[node] : to;
+        span_held[node] = walk_seen[node] ? walk_held[node] : to;
       end
 
       for (int node = 0; node < RC_NODES; node++) begin
@@ -650,11 +706,14 @@ class rsp_model_reconfig;
             // copy of that interlink, so it can still wait there after its ring copies have left.
             bit own_link = kind == LINK && node == frame.node && pair == frame.pair
                 && !frame.from_link;
-            realtime to_dest = (kind == LINK && count == 0) ? link_wait(
-                frame, node, pair, own_link, node_to
-            ) : node_to;
-            bit split = mixed(frame, node, pair, node_from, to_dest);
-            bit pair_touched = split || touched(node, pair, node_from, to_dest);
+            bit owed_link = kind == LINK && count == 0 && takes(
+                frame, node, LINK, cfg_at(node, pair, node_from)
+            );
+            realtime to_dest = owed_link ? link_wait(
+                frame, node, pair, own_link, span_held[node]
+            ) : span_held[node];
+            bit split = mixed(frame, node, pair, node_from, node_to);
+            bit pair_touched = split || touched(node, pair, node_from, node_to, to_dest);
             string where = $sformatf(
                 "frame %0d (n%0d pair %0d %s to %012x, sent at %0.1f ns): %s of n%0d pair %0d",
                 id,
@@ -684,7 +743,7 @@ class rsp_model_reconfig;
               continue;
             end
             if (pair_touched) begin
-              if (count > 1 && (split || renumbered(node, pair, node_from, to_dest)))
+              if (count > 1 && (split || renumbered(node, pair, node_from, node_to)))
                 touched_twice++;
               else if (count > 1) begin
                 duplicated++;
@@ -695,8 +754,10 @@ class rsp_model_reconfig;
                       frame, node, kind, cfg_at(node, pair, node_from)
                   ) || takes(
                       frame, node, kind, cfg_at(node, pair, to_dest)
-                  ))
+                  )) begin
                 loose++;
+                loose_here++;
+              end
               continue;
             end
             if (count > 1) begin
@@ -718,7 +779,11 @@ class rsp_model_reconfig;
                 fail($sformatf("%s got no copy (span %0.1f to %0.1f ns)", where, node_from, to_dest
                      ), max_report);
               end else arrived++;
-            end else if (expected == EXPECT_ANY) loose++;
+            end else if (expected == EXPECT_ANY) begin
+              loose++;
+              if (touched(frame.node, frame.pair, span_from[frame.node], source_to, source_held))
+                loose_source++;
+            end
           end
         end
       end

@@ -151,26 +151,39 @@ task automatic rc_commit(int node, int pair, rsp_model_pkg::rc_pair_cfg_t cfg, b
   rc_commit_pairs(node, 2'(1 << pair), cfgs, mid_frame, written, adopted);
 endtask
 
-// One change of one or more nodes of a pair, committed node by node. The nodes count as touched
-// from the start of the first COMMIT write until every port named has taken its new set, so a
-// network of two stays touched while its nodes are in different modes. Shadow writes change
-// nothing that forwarding sees.
+// One change of one or two nodes of a pair. The nodes count as touched from the start of the
+// first COMMIT write until every port named has taken its new set, so a network of two stays
+// touched while its nodes are in different modes. Both nodes commit at once to keep that time
+// short, and only the first waits for a frame to land in. Shadow writes change nothing that
+// forwarding sees.
 task automatic rc_apply(int nodes[$], int pair, rsp_model_pkg::rc_pair_cfg_t cfgs[$], string kind);
-  realtime from = -1.0;
+  realtime from = 1.0e18;
   realtime to = 0.0;
+  realtime written[2];
+  realtime adopted[2];
   bit mid_frame = $urandom_range(99) < RC_MID_FRAME_PCT;
   foreach (nodes[i]) rc_busy[nodes[i]][pair] = 1'b1;
+  fork
+    begin : commit_all
+      for (int i = 0; i < nodes.size(); i++) begin
+        automatic int index = i;
+        fork
+          rc_commit(nodes[index], pair, cfgs[index], mid_frame && index == 0, written[index],
+                    adopted[index]);
+        join_none
+      end
+      wait fork;
+    end
+  join
   foreach (nodes[i]) begin
-    realtime written;
-    realtime adopted;
-    rc_commit(nodes[i], pair, cfgs[i], mid_frame, written, adopted);
-    if (from < 0.0) from = written;
-    if (adopted > to) to = adopted;
+    if (written[i] < from) from = written[i];
+    if (adopted[i] > to) to = adopted[i];
   end
   foreach (nodes[i]) begin
     rc_model.touch(
         nodes[i], pair, from, to,
-        cfgs[i].mode != rc_now[nodes[i]][pair].mode || cfgs[i].addr != rc_now[nodes[i]][pair].addr);
+        cfgs[i].mode != rc_now[nodes[i]][pair].mode || cfgs[i].addr != rc_now[nodes[i]][pair].addr,
+        (rc_now[nodes[i]][pair].enable & ~cfgs[i].enable) != 0);
     rc_model.set_config(nodes[i], pair, cfgs[i], to);
     rc_now[nodes[i]][pair] = cfgs[i];
   end
@@ -311,7 +324,7 @@ task automatic rc_quadbox_change(int node);
     if (give) rc_model.rings_joined(node, from);
     else rc_model.rings_parted(node, to);
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      rc_model.touch(node, p, from, to, 1'b1);
+      rc_model.touch(node, p, from, to, 1'b1, 1'b0);
       rc_model.set_config(node, p, p == 0 ? ring : pair, to);
     end
     rc_now[node][0] = ring;
@@ -489,6 +502,24 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
                           output real link[4][NUM_PAIRS], output real redbox_busy[4],
                           output realtime redbox_time[4]);
   for (int pair = 0; pair < NUM_PAIRS; pair++) load[pair] = '{1.0, 0.0, 0.0};
+
+  // When each source took its frames in: the host frames' first and last beats, and the SAN
+  // frames on the receive lines of the interlink
+  for (int node = 0; node < 4; node++) begin
+    rsp_axis_source source = rsp_tb_env::host_tx(node);
+    rsp_gmii_phy phy = rsp_tb_env::phy(node, 4);
+    foreach (source.accepted[i]) begin
+      int id = rc_frame_id(source.accepted[i]);
+      if (id >= 0) rc_model.taken(id, source.first_times[i], source.accept_times[i]);
+    end
+    foreach (phy.delivered[i]) begin
+      rsp_frame frame = phy.delivered[i];
+      int id = rc_frame_id(frame.data);
+      if (id >= 0)
+        rc_model.taken(id, frame.sfd_time,
+                       frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns);
+    end
+  end
   for (int node = 0; node < 4; node++) begin
     rsp_axis_sink sink = rsp_tb_env::host_rx(node);
     foreach (sink.packets[i]) begin
@@ -653,6 +684,12 @@ task automatic rc_run(int changes);
   foreach (rc_model.failures[i]) rsp_tb_log::error(rc_model.failures[i]);
   foreach (rc_kinds[kind]) kinds = {kinds, $sformatf(" %s: %0d,", kind, rc_kinds[kind])};
   rsp_tb_env::note($sformatf("changes:%s", kinds));
+  rsp_tb_env::note($sformatf(
+                   "open destinations: %0d at a touched node or in a mixed network, %0d of a touched source, %0d without a clean path",
+                   rc_model.loose_here,
+                   rc_model.loose_source,
+                   rc_model.loose - rc_model.loose_here - rc_model.loose_source
+                   ));
   $display(
       "MEASURE reconfig changes=%0d frames=%0d frames_held=%0d checked=%0d lost=%0d duplicated=%0d stray=%0d open=%0d touched_twice=%0d mid_frame=%0d drops=%0d flushed=%0d",
       rc_done, rc_model.frames.size(), rc_model.frames_checked, rc_model.checked, rc_model.lost,
