@@ -4,7 +4,8 @@ localparam bit [15:0] RC_MAGIC = 16'h5243;
 localparam realtime RC_GUARD = 1us;  // after a commit is done, before the next change of the pair
 localparam realtime RC_RACE = 400ns;  // from an SFD to its first word at the classifier, at most
 localparam int RC_GROUP_PCT = 85;
-localparam int RC_SAN_PCT = 55;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_SAN_PCT = 80;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_TO_REDBOX_PCT = 50;  // ring frames sent to another node's RedBox, if there is one
 localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
 localparam realtime RC_BRIDGE_SETTLE = 5us;
 
@@ -398,7 +399,7 @@ endfunction
 // Share of the line time that a node offers on a pair, counting tag, FCS, preamble and gap. On
 // the ring of four every node's group frames pass every link, and on a ring of two both nodes'
 // do. A PRP pair sends each frame once per LAN.
-localparam real RC_RING_SHARE = 0.275;
+localparam real RC_RING_SHARE = 0.35;
 localparam real RC_PAIR_SHARE = 0.52;
 localparam real RC_PRP_SHARE = 0.93;
 localparam real RC_BROKEN_BOOST = 4.0 / 3.0;
@@ -441,8 +442,19 @@ function automatic real rc_rate(int node, int pair);
   return share;
 endfunction
 
+// A RedBox of the ring of four other than `node`, or -1
+function automatic int rc_other_redbox(int node);
+  int boxes[$];
+  for (int other = 0; other < 4; other++) begin
+    if (other != node && rsp_model_pkg::rsp_model_reconfig::is_redbox(rc_now[other][0].mode))
+      boxes.push_back(other);
+  end
+  return boxes.size() == 0 ? -1 : boxes[$urandom_range(boxes.size() - 1)];
+endfunction
+
 // A stable RedBox with its interlink in service sends part of its share from the network behind
-// the interlink.
+// the interlink. Half the frames of the ring of four go to the node address of another RedBox,
+// which keeps them off its interlink, so that its interlink is not the first link to fill.
 task automatic rc_traffic(int node, int pair);
   while (!rc_stop) begin
     rsp_model_pkg::rc_pair_cfg_t cfg = rc_now[node][pair];
@@ -455,9 +467,12 @@ task automatic rc_traffic(int node, int pair);
     bit [47:0] src = from_link ? rc_proxy_addr(node, $urandom_range(3)) : cfg.addr;
     int length;
     int id = rc_next_id++;
+    int redbox = (pair == 0) ? rc_other_redbox(node) : -1;
     rsp_frame frame;
     realtime line_time;
-    if ($urandom_range(99) < RC_GROUP_PCT) begin
+    if (redbox >= 0 && $urandom_range(99) < RC_TO_REDBOX_PCT) begin
+      dst = rc_now[redbox][0].addr;
+    end else if ($urandom_range(99) < RC_GROUP_PCT) begin
       dst = ($urandom_range(7) == 0) ? 48'hFFFF_FFFF_FFFF : RING_GROUP;
     end else if (pair == 0) begin
       dst = rc_now[(node+1+$urandom_range(2))%4][0].addr;
