@@ -166,14 +166,20 @@ class rsp_model_reconfig;
 
   // A frame between an HSR node and a PRP node of a network of two carries no tag or trailer
   // that the other can use, so it may be delivered once from each LAN or port. The modes are
-  // taken at both ends of the source's span and of the destination's.
+  // taken at both ends of the source's span and of the destination's. A change of the source
+  // open while it decided the frame may have sent it in the new mode, and its copies can reach
+  // the destination long after.
   function bit mixed(rc_frame_rec frame, int node, int pair, realtime from, realtime to);
-    mode_e sent[2] = '{
-        cfg_at(frame.node, frame.pair, frame.sent_at).mode,
-        cfg_at(frame.node, frame.pair, source_to).mode
-    };
+    mode_e sent[$];
     mode_e taken[2] = '{cfg_at(node, pair, from).mode, cfg_at(node, pair, to).mode};
     if (pair != 1 || frame.pair != 1 || node == frame.node) return 1'b0;
+    sent.push_back(cfg_at(frame.node, frame.pair, span_from[frame.node]).mode);
+    sent.push_back(cfg_at(frame.node, frame.pair, source_to).mode);
+    foreach (touch_from[frame.node][frame.pair][i]) begin
+      if (touch_from[frame.node][frame.pair][i] <= source_to &&
+          touch_to[frame.node][frame.pair][i] >= span_from[frame.node])
+        sent.push_back(cfg_at(frame.node, frame.pair, touch_to[frame.node][frame.pair][i]).mode);
+    end
     foreach (sent[i]) foreach (taken[j]) if (!same_kind(sent[i], taken[j])) return 1'b1;
     return 1'b0;
   endfunction
