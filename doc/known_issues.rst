@@ -16,8 +16,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - 1,000 reconfigurations at 80 % load
-     - All ten seeds of ``make reconfig`` passed, 1,250 changes with no frame lost, duplicated or stray. Over the ten seeds the links of the ring of four were 77.7 % busy on average (75.8 to 81.6 % per seed), the networks of two 83.8 % and all ring links together 80.7 %. The interlinks of pair 0 were 87.5 % busy while their pair was a RedBox. Each RedBox interlink gets every ring frame that is not for its own node address, so it nears its line rate before the ring links do. A raised offer (a share of 35 %, half the ring's frames unicast to RedBoxes, 80 % of a RedBox's frames from its SAN) reached 83.4 % on the ring of four over seeds 11 to 19, but seeds 17 and 18 then held fewer than a quarter of their destinations to the exactly-once rule and failed, so it was not kept. The best figure that passes is therefore 77.7 %.
    * - 400 MHz core clock at the slow corner, layout sign-off
      - Layout is signed off unit by unit. 17 of the 18 unit module types of ``rsp_top`` pass ``make pnr`` (every net routed, no router violation, no negative setup or hold slack at WC and BC). The buffer unit (``rsp_bufmgr``) fails in both of its attempts on hold at BC, on the paths from its bank address registers into the address pins of its ``fakeram7_2048x39`` macros, whose Liberty asks for 50 ps of hold, under a core clock tree of 327 ps skew across 65 macros. Its best figures are those of the first attempt: hold -14.1 ps at BC, setup +7.6 ps at WC, no router violation and no unrouted net. Hold repair had met the 20 ps margin on estimated wires, and the slack fell by 34 ps after detailed routing. The second attempt, with a hold repair margin of 60 ps, ended at -21.7 ps, and the margin was taken out again. The third whole-top attempt (``make pnr-top``, 445,767 cells, 151 macros) routed with no violation and no unrouted net and met setup on every clock (+299.2 ps on the core clock at WC), and missed hold at BC by 0.9 ps on one path of the same kind in the buffer unit, so it fails too. The two earlier whole-top attempts ended detailed routing with 4,329 and 8,087 violations at the register file pins and missed hold at BC by up to 13.9 ps.
    * - equivalence of the netlists with the RTL
@@ -65,13 +63,13 @@ Weaknesses
    * - The bound of 64 cycles within which a woken parked decision is asked again is checked by an assertion of the forwarding checker in simulation, not proved.
      - A full request queue under heavy load could in principle stretch it. The worst wait seen in the unit tests is 6 cycles.
    * - When a PRP pair of the reconfiguration run turns into a ring of two, both nodes keep offering the PRP share of 93 % until the change is recorded, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds.
-     - The test takes the offer from the configuration it has recorded, which a change updates only when it is done. The queues absorb it without a drop, but local copies then wait up to about 60 µs (seed 12).
-   * - The reconfiguration model holds open copies still queued at a source's ring ports and at interlinks, but not ring copies queued at ring ports along the path.
-     - Those ports carry less than an interlink, and no failure came from one.
+     - The test takes the offer from the configuration it has recorded, which a change updates only when it is done. The queues absorb it without a drop, but local copies then wait for tens of microseconds, on seed 20 long enough for two frames decided in the ring of two to leave after the network had turned back into a PRP pair. The delivery model leaves such frames open.
+   * - The reconfiguration model judges a change per node. A frame counts as touched at a node when its span there meets the time from the ``COMMIT`` write to the last port of the change that takes its new set, whichever ports the frame uses.
+     - A port held by a long frame keeps every destination of that node open for up to about 12 µs. Over the ten seeds of ``make reconfig`` 8,942 of 31,777 destinations were left open at a touched node or in a half converted network of two.
+   * - The reconfiguration run works out when each port takes its new set from the frames on its receive lines and the rule of the interface specification, with 400 ns for the way from an SFD to the classifier, which the specification does not give. It does not read the adoption from the switch.
+     - A port that took its set later than the rule would show only where a frame handled under the wrong set changes the count at a destination held to the rule.
    * - In ``quadbox_commit`` every copy of a key that follows a copy which met a commit of the QuadBox's membership is optional on every port of the box until the end of the test.
-     - Whether the earlier copy took the ports of the other ring depends on the frame boundary at which each port adopts its new set, which the model follows for the box's own host frames but not for ring frames, so the table state it left is open. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
-   * - In ``quadbox_commit`` the box's ring copies that meet a commit of its membership are left open from 5 µs before the ``COMMIT`` write to 5 µs after the commit is done, a wider window than the specification allows.
-     - The set of a ring frame depends on the frame boundary of its ingress port and on the active mode of every destination, and the model does not yet follow them for ring frames as it does for the box's host frames. Those copies are checked by the end-to-end count only.
+     - A copy that meets the commit may take either set, and the model does not follow which ports it marked in the duplicate table, so the table state it left is open. Only copies whose SFD or decision falls between the commit and the last ring port's frame boundary meet it. The end-to-end check (every frame reaches every host of its sender's ring exactly once) is unchanged.
    * - The same seed of ``quadbox_commit`` once drew different traffic in different checkouts of one commit (the box's first commit at 133.5 µs against 142.7 µs).
      - Not reproduced. Checkouts at paths of different length, a warm and a cold simulator cache, a run held to one simulator thread and runs at machine loads from about 3 to 75 all gave identical stimulus logs and pcap files (Verification, section Stimulus determinism runs). The testbench had places where a process read a count, or waited for a clock edge, in the same time step as the process that changed it or the clock, in an order the language leaves open: ``ring_drain``, ``wait_quiet``, the waits of the PHY models, host ports and PTP peer, the first edge of a host frame, the first falling edge of an APB transfer and the probe's ``host_send``. They now read the counts as they stood before the time step and take the first edge after it. With that change two clones of the testbench ran ``quadbox_commit`` seed 1 with identical stimulus logs and pcap files, and both passed. Both clones ran on one build of the simulator, whose order was fixed before the change too, so the comparison cannot show which of those places, if any, caused the earlier run, and its cause is still not known. Tests that wait for a clock edge of their own right after a delay were not changed.
    * - The step of the first acquisition adds the PTP time that passed between the Sync's receipt and the step, so a slew running then (only possible with ``STEP`` clear at the first Sync, or a software slew before acquisition) moves the stepped time by what the slew added in that span.

@@ -314,15 +314,17 @@ RedBox pairs
   Ring frames follow the HSR rules with the interlink as one more end-time candidate, keyed as in HSR node mode, so the interlink gets each key once. A ring frame from the node address or a proxy node of the pair is removed and counted per port, and a unicast to a proxy node goes to the interlink alone. Towards an HSR-PRP interlink the tag is replaced by a trailer of the interlink's LAN with the tag's sequence number, PTP frames leave without a trailer, and frames whose tag names the interlink's PRP network stay in the ring. A good interlink frame is learned and then decided at its end, and a unicast to a proxy node of the pair found at its header stays off the ring. In HSR-PRP mode a data frame with a valid trailer keeps the trailer's number and goes through the duplicate table like a ring frame, with the interlink as its arrival port. Every other frame takes the node's next sequence number, shared with the host, and is registered like a host frame. Ring copies of interlink frames carry the path identifier of the interlink's network and LAN in HSR-PRP mode. Redundant host frames of a RedBox pair also leave the interlink, untagged or with the trailer of the interlink's LAN and the ring copies' number.
 
 QuadBox
-  The QuadBox rules sit in ``rsp_model_quadbox`` (``dv/tb/rsp_model_quadbox.svh``, one per node), which the node model calls for every tagged ring frame of a QuadBox that is not the node's own. Untagged frames and own frames follow the HSR node rules. A host frame for a QuadBox pair leaves both ports of its pair and, while the other pair is in QuadBox mode, both ports of the other ring, all with one sequence number. The four ring ports share one table entry per key. A group frame or a unicast for another node goes to the other port of its ring and to both ports of the other ring, with the tag as received, while each of those ports is enabled and the other pair is in QuadBox mode. With ``CUT_THROUGH`` set all of them are granted at the header, otherwise at the good end. Sync and Announce follow the same path unless they are for the node address, and never mark their arrival port. A two-step Sync is released by the step converter model to the same ports. A header grant races with every other copy of the key whose header falls within 400 ns on another ring port, and an end-time decision races with every copy that ends within 400 ns, because every ring port of a QuadBox is a destination of the other three. A frame counts ``UNIQUE`` when a copy was granted to the host or to the other ring, and ``DUPLICATE`` when none was. A commit that changes QuadBox membership clears the model's table, as the epoch change does in the switch.
+  The QuadBox rules sit in ``rsp_model_quadbox`` (``dv/tb/rsp_model_quadbox.svh``, one per node), which the node model calls for every tagged ring frame of a QuadBox that is not the node's own. Untagged frames and own frames follow the HSR node rules. A host frame for a QuadBox pair leaves both ports of its pair and, while the other pair is in QuadBox mode, both ports of the other ring, all with one sequence number. The four ring ports share one table entry per key. A group frame or a unicast for another node goes to the other port of its ring and to both ports of the other ring, with the tag as received, while each of those ports is enabled and the other pair is in QuadBox mode. With ``CUT_THROUGH`` set all of them are granted at the header, otherwise at the good end. Sync and Announce follow the same path unless they are for the node address, and never mark their arrival port. A two-step Sync is released by the step converter model to the same ports. A header grant races with every other copy of the key whose header falls within 400 ns on another ring port, and an end-time decision races with every copy that ends within 400 ns, because every ring port of a QuadBox is a destination of the other three. A frame counts ``UNIQUE`` when a copy was granted to the host or to the other ring, and ``DUPLICATE`` when none was. A commit that changes QuadBox membership clears the model's table, as the epoch change does in the switch, and each key may then leave each port once more. Pair 1 has a duplicate domain of its own unless it is a QuadBox pair, so a frame that comes round the other ring after the box has parted reaches the host once more.
 
 Proxy node table
   The model keeps the 32 sets of four ways with the hash of the interface specification, learns into the lowest free way and counts misses and overflows. An entry ages out between ``PROXY_FORGET`` - 1 and ``PROXY_FORGET`` ticks after its last learn plus 128 cycles, depending on where the tick boundaries fall. A lookup or register read inside that window cannot be decided and fails the test, so tests place them outside it. Register reads and ``PROXY_CTRL`` writes are handed to the model with their time (``note_proxy_read``), and the replay compares every entry read with its own table at that time, including the age within one tick.
 
 Configuration changes
-  A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled. The one exception is a QuadBox commit during traffic: the test hands the model the time from 5 µs before the ``COMMIT`` write to 5 µs after the commit is done (``quadbox.add_flux``), and every copy of a frame received in that time at that node is decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass.
+  A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled. The one exception is a QuadBox commit during traffic, for which the test also hands the model the end of the ``COMMIT`` write (``quadbox.add_commit``). A ring port may hold either set from the time handed to ``commit_at``, just before the write, until 400 ns after the modelled end of the frame it was receiving at the write, or 400 ns after the write when it was idle. A frame whose SFD comes up to 400 ns after the write counts as received at the write, to cover the receive pipeline.
 
-  Host frames of the box are held to the specification's window instead. The test also hands the model the end of the ``COMMIT`` write (``quadbox.add_commit``). A ring port may hold either set from the time handed to ``commit_at``, just before the write, until 400 ns after the modelled end of the frame it was receiving at the write, or 400 ns after the write when it was idle. A frame whose SFD comes up to 400 ns after the write counts as received at the write, to cover the receive pipeline. A host frame makes its pair a QuadBox pair when port A may hold a QuadBox set at any time from its first beat to 400 ns after its last beat, because the specification does not say at which point of the frame the set is read. Its copies into the other ring then go to the ports that may hold a QuadBox set at the decision, and they are required only when port A and that port are QuadBox ports under the old set and the new one alike. Outside these windows the copies into the other ring are required or absent as the applied set says.
+  A ring frame of the box meets the commit when its SFD comes before the last ring port has taken the new set and its end, with 400 ns for a decision, comes after the time handed to ``commit_at``. Its copies are decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass. Every later copy of the same key is optional as well, since the model does not know which set the earlier copy took and so which ports it marked. Outside these windows ring frames follow the applied set, and a commit that changes the membership starts a new epoch in the model, in which each key may leave each port once more.
+
+  Host frames of the box are held to the windows of the ports they use. A host frame makes its pair a QuadBox pair when port A may hold a QuadBox set at any time from its first beat to 400 ns after its last beat, because the specification does not say at which point of the frame the set is read. Its copies into the other ring then go to the ports that may hold a QuadBox set at the decision, and they are required only when port A and that port are QuadBox ports under the old set and the new one alike. Outside these windows the copies into the other ring are required or absent as the applied set says.
 
 Counters
   The model counts ``OWN`` and ``WRONG_LAN`` per port exactly. For ``UNIQUE`` and ``DUPLICATE`` it keeps a lowest and a highest count per port, because a copy whose timing against another copy decides its grant may count either way. The counting follows the rules of the RedBox and QuadBox modes and is checked only on ports of RedBox pairs and QuadBoxes.
@@ -502,7 +504,7 @@ These tests live in ``dv/tb/tests/quadbox_tests.svh``. Their networks are cabled
      - Transparent clock across the box
    * - ``quadbox_commit``
      - 7
-     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Ring copies at the box near the commits are optional, and the box's host may take such a frame up to three times, once in each epoch of domain 0 and once in domain 1, since an entry of another domain or an earlier epoch never discards a frame. The box's own host frames must leave both ports of their pair, and their copies into the other ring are optional only while port A of their pair or the egress port may still hold either set (section Reference model, Configuration changes). The log gives the time by which each ring port may take each set and the number of host frames left open. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
+     - The box is committed to HSR node mode on all its ports during traffic, and back to QuadBox mode. Ring copies at the box of frames that meet a commit are optional (section Reference model, Configuration changes), and the box's host may take such a frame up to three times, once in each epoch of domain 0 and once in domain 1, since an entry of another domain or an earlier epoch never discards a frame. The box's own host frames must leave both ports of their pair, and their copies into the other ring are optional only while port A of their pair or the egress port may still hold either set (section Reference model, Configuration changes). The log gives the time by which each ring port may take each set and the number of host frames left open. Every frame sent by a node other than the box reaches every other host of its own ring, the box aside, exactly once.
      - Commit of QuadBox membership
    * - ``quadbox_gm``
      - 7
@@ -1594,7 +1596,7 @@ Every node starts as an HSR node on both pairs with every port enabled and cut-t
 Load
 ~~~~
 
-Each node offers a share of the line time on each pair. The line time of a frame counts its bytes with the HSR tag, the FCS, 8 bytes of preamble and SFD and 12 bytes of gap, and the time to the next frame is drawn between 0.5 and 1.5 times the line time divided by the share. Frames are 40 to 600 bytes long, and one in 20 is 1,000 to 1,500 bytes long. 85 % go to a group address (one in eight of them to the broadcast address) and 15 % to the node address of another node of the network.
+Each node offers a share of the line time on each pair. The line time of a frame counts its bytes with the HSR tag, the FCS, 8 bytes of preamble and SFD and 12 bytes of gap, and the time to the next frame is drawn between 0.5 and 1.5 times the line time divided by the share. Frames are 40 to 600 bytes long, and one in 20 is 1,000 to 1,500 bytes long. On the ring of four, while another node's pair 0 is a RedBox, half the frames go to the node address of such a RedBox, which keeps them off its interlink. The other frames go 85 % to a group address (one in eight of them to the broadcast address) and 15 % to the node address of another node of the network.
 
 .. list-table::
    :header-rows: 1
@@ -1603,8 +1605,8 @@ Each node offers a share of the line time on each pair. The line time of a frame
      - Share offered by each node
      - Bound
    * - ring of four
-     - 27.5 %
-     - A RedBox interlink gets every frame of the ring once except those from its own SAN, 3.45 shares (three other nodes and the RedBox's own host frames) or 95 % of its line rate with the tag counted.
+     - 35 %
+     - A RedBox interlink gets every frame of the ring once except those for its own node address and those from its own SAN. With every node a RedBox that is 2.7 shares (five sixths of three other nodes' frames and a fifth of its own), or 95 % of its line rate with the tag counted.
    * - ring of two
      - 52 %
      - Each link carries the frames of both nodes, 96 % of its line rate with the unicasts of one.
@@ -1617,7 +1619,7 @@ A ring link carries less than the sum of the shares, because the two copies of a
 - While a ring port of pair 0 is out and no node of pair 0 is a RedBox, every node offers a third more on pair 0. The busiest link of the broken ring then carries three nodes' frames at four thirds of the share, as a link of the whole ring carries four.
 - While a QuadBox joins networks, every node of the joined networks offers 0.95 times its share divided by the number of networks joined, because each ring then carries the other's frames. A node that is about to become a QuadBox lowers the offer of both its networks 5 µs ahead of its commit, so that frames queued at the old rate have left, and raises it again when the change that takes the QuadBox apart is done.
 
-A RedBox sends 55 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. The transmit lines of the interlinks are measured in the same way and printed on the same line: the share of the interlink of pair 0 of each node over the whole time with traffic (``link_n0`` to ``link_n3``, and their lowest, mean and highest after ``link``), its share over the time its pair was recorded as a RedBox (``redbox_n0`` to ``redbox_n3``, with that time in ``redbox_us_n0`` to ``redbox_us_n3``), that share and time pooled over the four nodes (``redbox``, ``redbox_us``), and the highest share of the interlinks of pair 1 (``link_pair1_max``), which never carry traffic because pair 1 is never a RedBox. An interlink carries nothing while its pair is not a RedBox, so its share over the RedBox time shows how close to its line rate it runs. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs, the times summed, the means weighted by each run's time with traffic, and the RedBox shares weighted by their RedBox time.
+A RedBox sends 80 % of its share from the SAN nodes behind its interlink, untagged, with a proxy address as source and padded to 60 bytes, since those frames never come back to its own interlink. The run measures the busy share of each directed link from the transmit monitors over the whole time with traffic and prints the lowest, mean and highest of each pair, and the mean over the ring links of both pairs, on a ``MEASURE reconfig_load`` line. The same line gives the mean share that each node offered on each pair (``offered_pair0``, ``offered_pair1``), as the line time of the frames it handed over divided by the time with traffic. The transmit lines of the interlinks are measured in the same way and printed on the same line: the share of the interlink of pair 0 of each node over the whole time with traffic (``link_n0`` to ``link_n3``, and their lowest, mean and highest after ``link``), its share over the time its pair was recorded as a RedBox (``redbox_n0`` to ``redbox_n3``, with that time in ``redbox_us_n0`` to ``redbox_us_n3``), that share and time pooled over the four nodes (``redbox``, ``redbox_us``), and the highest share of the interlinks of pair 1 (``link_pair1_max``), which never carry traffic because pair 1 is never a RedBox. An interlink carries nothing while its pair is not a RedBox, so its share over the RedBox time shows how close to its line rate it runs. ``make reconfig`` sums the runs up on a ``TOTAL reconfig_load`` line, with the lowest and highest over all runs, the times summed, the means weighted by each run's time with traffic, and the RedBox shares weighted by their RedBox time.
 
 Ring frames go ahead of local frames and every link is offered less than its line rate (but see the overload after a PRP pair becomes a ring of two, under Results), so the rules of the specification drop nothing, and the host sink is always ready. At the end ``DROP_CREDIT``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``DROP_FULL``, ``TRUNCATED``, ``RX_OVERFLOW`` and ``TX_UNDERRUN`` of every port of every node must be zero. ``DROP_FLUSH`` counts copies dropped at a port taken out, which the change allows, and is printed.
 
@@ -1642,7 +1644,7 @@ Three loops make the changes at once: one on the ring of four and one on each ne
      - port 0, 1 or 4 taken out, and put back by the next change of the loop
      - 30 %
    * - network of two
-     - a ring of two becomes a PRP pair or back, both nodes in turn in a random order
+     - a ring of two becomes a PRP pair or back, both nodes committed at once
      - 45 %
    * -
      - node address of pair 1 of one node toggled
@@ -1658,50 +1660,54 @@ The shares are those of a draw. A port taken out is put back by the next change 
 
 A QuadBox change takes the lock of the node's network of two before it reads the configuration of pair 1, and it gives a QuadBox only when both nodes of that network are HSR nodes and the node has every port in service. Otherwise it toggles the node address of pair 0 instead. A QuadBox gives pair 1 the node address of pair 0, and taking it apart keeps that address. A network of two with a QuadBox gives its turns back to the ring loop, and once the ring loop has ended it takes the QuadBox apart itself.
 
-A change writes ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` of the three ports of the pair as software would, then ``COMMIT`` with those three ports, and polls ``COMMIT`` and ``DOMAIN.ROUND0`` or ``ROUND1`` until both are clear. In 35 % of the changes each ``COMMIT`` write waits for a frame to start on a ring port of the pair and comes 100 to 500 ns after it, inside the frame, since every frame lasts at least 624 ns on the line. The run counts the commits that found a frame on those lines when the write was done (``mid_frame``). The other commits fall wherever the load puts them.
+A change writes ``PORT_CTRL``, ``NODE_ADDR_HI`` and ``NODE_ADDR_LO`` of the three ports of the pair as software would, then ``COMMIT`` with those three ports, and polls ``COMMIT`` and ``DOMAIN.ROUND0`` or ``ROUND1`` until both are clear. It then reads from the receive lines when each port took its new set (section Touched ports and the rule), and the next change of the pair waits 1 µs more. In 35 % of the changes the ``COMMIT`` write of the first node waits for a frame to start on a ring port of the pair and comes 100 to 500 ns after it, inside the frame, since every frame lasts at least 624 ns on the line. The run counts the commits that found a frame on those lines when the write was done (``mid_frame``). The other commits fall wherever the load puts them.
 
 Touched ports and the rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A change touches the pair of each node it writes, and nothing else. The pair counts as touched from the start of the first ``COMMIT`` write of the change until 1 µs after the polls see the commit and its epoch round done. Shadow writes are not included, because a shadow set changes nothing that forwarding sees. The rings of a QuadBox count as joined from the first ``COMMIT`` write of the change that gives it until the change that takes it apart is done. Its ports adopt the QuadBox set at their own frame boundaries, so frames can cross while the commit is still pending. A QuadBox stands over a frame's window when its rings are joined for the whole window and no change touches its node within it. Both pairs of a QuadBox that joins or parts within the window count as touched.
+A change touches the pair of each node it writes, and nothing else, and only while a port it names may still hold either set. Each port takes its new set at its first ingress frame boundary after the ``COMMIT`` write (interface specification, section Configuration and commit). The test reads that boundary from the frames on the port's receive lines once they are idle. A frame that starts before the write has ended, or up to 400 ns after it, may hold the old set until its end, and the port has taken the new set 400 ns after that end, or 400 ns after the write when no frame held it. The 400 ns cover the way from an SFD to the classifier and a decision after a frame's end. A change is open from the start of its ``COMMIT`` write to the last such time of the ports it names. A network of two that turns from HSR to PRP or back is open from the first of its two writes to the last port of either node, because it is half converted in between. Shadow writes are not included, since a shadow set changes nothing that forwarding sees. The rings of a QuadBox are joined from the ``COMMIT`` write that gives it until the last port has taken the set that takes it apart.
 
-A frame's window runs from the time the test hands it to the host source or the interlink PHY until 2 µs after its last good copy on any transmit line or at any host, and is at least 5 µs long. A frame seen nowhere gets 30 µs, because it may have waited in a queue of its own node.
+Each frame is judged at each node over two spans. The node decides the frame within its span, which runs from the frame's first copy on a receive line of the node to 1 µs after its last copy on a receive line or at its host. At the source the span starts when the frame was taken in (its first beat at the host port, or its SFD on the receive lines of the interlink), and the frame is decided within 400 ns after its last beat or end, as the reference model takes it for host frames. A copy queued after the decision leaves as it was decided unless a change takes its port out and flushes it (``DROP_FLUSH``). The held span therefore goes on to the frame's last copy out of the node, or to the time by which a copy the node owes would have left (below). A change touches the frame at a node when the span meets the time the change is open, or when the held span meets it and the change takes a port out of service. A QuadBox stands over a span when its rings are joined for the whole span and no change of its node is open within it. A node that saw no copy takes the held span of the node before it on a path as both its spans, or the frame's window when no path reaches it. The window runs from the time the test handed the frame over to 2 µs after its last good copy anywhere, and is at least 5 µs long, or 30 µs for a frame seen nowhere. It also bounds the networks that a frame may reach through a QuadBox. The paths of a frame start from the source's spans without the copies that come back to it, so that a change of the source after the frame has left does not make its paths unclean. The copies that come back to the source are judged over its whole span.
 
-A copy that is still queued when its window ends can be flushed by a later change that takes its port out (``DROP_FLUSH``), as the specification allows. Under this load queues at three places can hold a copy that long, and the model extends the touched time of the port's pair for a copy that never left:
+A port may still have held a copy that it never sent at these places:
 
-- The copies of a host or interlink frame into the ring ports of its own pair are local traffic, which waits behind every ring copy and leaves each port in the order it was queued. Such a copy was queued at the latest until the next frame of the same stream (the node's host frames, or the frames of its interlink) left that port. When a change touches the source's pair before then, the paths that start at that port are not clean.
+- The copies of a host or interlink frame into the ring ports of its own pair are local traffic, which waits behind every ring copy and leaves each port in the order it was queued. Such a copy was queued at the latest until the next frame of the same stream (the node's host frames, or the frames of its interlink) left that port.
 - The copy of a host frame to its own node's interlink is local traffic too. It is judged over at least 30 µs and until the next host frame of that node left the interlink.
-- A RedBox interlink gets every frame of its ring and runs near its line rate, so ring copies queue there as well, and they leave in the order of their end records. An interlink that never sent a frame's copy counts as touched when a change touches its pair before the first departure of a ring copy that reached its node more than one longest frame (12.5 µs) after this frame did.
-
-The model does not extend the window for ring copies queued at ring ports along the path, which carry less than an interlink, and no failure of the runs below came from one.
+- A ring copy is owed by the ring port opposite the one it came in on, unless a copy also came in on that port, the port is out of service or the frame is for the node alone. An interlink is owed the frames that its RedBox passes to it. Ring copies leave a port in about the order their frames reached the node, so an owed copy that never left counts as held until the first departure from that port of a ring copy that reached the node more than one longest frame (12.5 µs) after this frame did.
 
 The destinations of a frame are the host of every node, for frames received on a port of each pair, and the interlink of every node. The host of a standing QuadBox is one destination for both rings.
 
-For every frame and every destination whose pair is untouched over the frame's window:
+For every frame and every destination whose pair is untouched at its node:
 
 - it gets at most one copy,
 - it gets none when it does not take the frame under its own configuration (a host takes a group frame and one for its node address, an interlink takes frames not for the node address when its pair is a RedBox and the interlink is enabled),
 - it gets exactly one when the source's pair is untouched and a clean path exists. On the ring of four a path is clean when, in one direction, every node from the source to the destination is untouched, the ports on the path are enabled at both ends of each cable, and no node between them takes the frame as its own unicast. On a network of two a path is clean when both nodes are HSR nodes or QuadBoxes, or both PRP nodes, and one cable has both its ports enabled. A standing QuadBox on a clean path sends the frame on into both ports of its other ring, unless the frame is for its node address, and the paths go on from there. The host frames of a standing QuadBox start into both rings. No path passes a node whose node address is the frame's source. A RedBox's host frame to its own interlink and a SAN frame to the RedBox's own host need no path,
 - otherwise it may get the frame or not.
 
-Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once (a port of the other pair is left out while a QuadBox joins or parts within the window), and no frame reaches a host or interlink of another network unless a QuadBox joined that network to the frame's own, directly or through the ring of four, during its window. The model computes the paths from the configuration of each node at the send time, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
+Besides, no good copy of a frame leaves a GMII port of an untouched pair more than once (a port of the other pair is left out while a QuadBox joins or parts within the frame's window), and no frame reaches a host or interlink of another network unless a QuadBox joined that network to the frame's own, directly or through the ring of four, during its window. The configuration of each node is taken at the start of its span, so any number of ports may be out at once. The loops still keep at most one port out per network and put it back soon, so that most frames keep a path.
 
-A destination of a touched pair may lose the frame. It must still get at most one copy, and the pair's GMII ports must still send at most one good copy, unless a change within the window gave the pair a new mode, node address or QuadBox membership. Only those changes advance the epoch, so a port taken out or put back leaves the duplicate table's entries in force. After a change of epoch the run only counts the destinations that got a frame more than once (``touched_twice``), which the specification allows in two ways: an entry of an earlier epoch never discards a frame, so a node whose address or mode has just changed can deliver a frame again, and while a network of two is half HSR and half PRP, each node gets both copies of the other's frames without a usable tag or trailer and delivers both. A frame that a node sent on pair 1 just before it became a QuadBox comes back with a source that is no longer the node address and an entry of the old epoch, so it crosses into the ring of four and reaches the hosts there.
+Two cases leave a destination open although its pair is untouched, because a change of another node decided the frame's fate there:
+
+- A frame between an HSR node and a PRP node of a network of two carries no tag or trailer that the other node can use, so each of its copies may be delivered. The source's modes are taken at both ends of its span and after every change of its pair open within the span, and the destination's at both ends of its own span. A node whose network has just turned from PRP into a ring of two can decide a frame as an HSR node and send it tens of microseconds later (see the overload under Results), when the network may be a PRP pair again.
+- The test sends from a node's new address only when the change is done. A host frame sent in between comes back to its own node as another node's frame and may reach its host.
+
+A destination of a touched pair may lose the frame. It must still get at most one copy, and the pair's GMII ports must still send at most one good copy, unless a change open within its span gave the pair a new mode, node address or QuadBox membership. Only those changes advance the epoch, so a port taken out or put back leaves the duplicate table's entries in force. After a change of epoch the run only counts the destinations that got a frame more than once (``touched_twice``), which the specification allows in two ways: an entry of an earlier epoch never discards a frame, so a node whose address or mode has just changed can deliver a frame again, and while a network of two is half HSR and half PRP, each node gets both copies of the other's frames without a usable tag or trailer and delivers both. A frame that a node sent on pair 1 just before it became a QuadBox comes back with a source that is no longer the node address and an entry of the old epoch, so it crosses into the ring of four and reaches the hosts there.
 
 Checks and figures
 ~~~~~~~~~~~~~~~~~~
 
-The test fails on any lost, duplicated or stray frame, a frame seen that was never sent, a copy with a bad FCS, a drop counter above zero, fewer changes than asked, no commit inside a frame in a run of ten changes or more, or when fewer than a quarter of the destinations that may take a frame were held to the exactly-once rule. Every run prints ``MEASURE reconfig`` with the changes, frames, frames with at least one destination held to the rule (``frames_held``), destinations held to it (``checked``), ``lost``, ``duplicated``, ``stray``, destinations left open by a change (``open``), ``touched_twice``, ``mid_frame``, the drops and ``DROP_FLUSH``.
+The test fails on any lost, duplicated or stray frame, a frame seen that was never sent, a copy with a bad FCS, a drop counter above zero, fewer changes than asked, no commit inside a frame in a run of ten changes or more, or when fewer than a quarter of the destinations that may take a frame were held to the exactly-once rule. Every run prints ``MEASURE reconfig`` with the changes, frames, frames with at least one destination held to the rule (``frames_held``), destinations held to it (``checked``), ``lost``, ``duplicated``, ``stray``, destinations left open by a change (``open``), ``touched_twice``, ``mid_frame``, the drops and ``DROP_FLUSH``. A note in the log splits the open destinations into those at a touched node or in a half converted network, those of a touched source, and those without a clean path.
 
 Results
 ~~~~~~~
 
-``make reconfig NPROC=3`` ran the ten seeds on this tree, three at a time beside the jobs of other worktrees, on a machine whose load average fell from about 30 to 3 during the run. Every seed passed.
+``make reconfig NPROC=3`` ran the ten seeds on this tree, three at a time beside the jobs of other worktrees, at machine load averages of about 20 to 45 on eight cores. Every seed passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Seed
+     - Verdict
      - Changes
      - Frames (held)
      - Destinations held to the rule
@@ -1711,97 +1717,107 @@ Results
      - Commits inside a frame
      - Wall time (s)
    * - 11
+     - passed
      - 125
-     - 1,203 (480)
-     - 1,105 of 3,018 (37 %)
+     - 1,525 (1,079)
+     - 2,321 of 3,683 (63 %)
      - 0, 0, 0
-     - 17
-     - 175
-     - 51
-     - 265
+     - 36
+     - 164
+     - 43
+     - 237
    * - 12
+     - passed
      - 125
-     - 1,273 (447)
-     - 1,000 of 3,244 (31 %)
+     - 1,508 (1,050)
+     - 2,125 of 3,455 (62 %)
      - 0, 0, 0
-     - 30
-     - 224
-     - 46
-     - 285
+     - 41
+     - 149
+     - 44
+     - 216
    * - 13
+     - passed
      - 125
-     - 1,273 (562)
-     - 1,272 of 3,155 (40 %)
+     - 1,475 (938)
+     - 1,618 of 2,946 (55 %)
      - 0, 0, 0
-     - 29
-     - 214
-     - 54
-     - 298
-   * - 14
-     - 125
-     - 1,134 (511)
-     - 1,304 of 3,076 (42 %)
-     - 0, 0, 0
-     - 38
-     - 138
      - 50
-     - 318
+     - 238
+     - 51
+     - 243
+   * - 14
+     - passed
+     - 125
+     - 1,507 (1,001)
+     - 1,678 of 2,931 (57 %)
+     - 0, 0, 0
+     - 54
+     - 196
+     - 47
+     - 253
    * - 15
+     - passed
      - 125
-     - 1,323 (576)
-     - 1,184 of 3,063 (39 %)
+     - 1,461 (964)
+     - 1,629 of 2,980 (55 %)
      - 0, 0, 0
-     - 21
-     - 213
-     - 56
-     - 304
+     - 42
+     - 241
+     - 33
+     - 232
    * - 16
+     - passed
      - 125
-     - 1,392 (638)
-     - 1,451 of 3,406 (43 %)
+     - 1,465 (1,021)
+     - 1,879 of 3,092 (61 %)
      - 0, 0, 0
-     - 25
-     - 204
-     - 63
-     - 324
+     - 31
+     - 189
+     - 42
+     - 250
    * - 17
+     - passed
      - 125
-     - 1,272 (524)
-     - 1,182 of 2,980 (40 %)
+     - 1,384 (884)
+     - 1,678 of 3,135 (54 %)
+     - 0, 0, 0
+     - 28
+     - 154
+     - 39
+     - 212
+   * - 18
+     - passed
+     - 125
+     - 1,504 (966)
+     - 1,618 of 2,966 (55 %)
+     - 0, 0, 0
+     - 50
+     - 173
+     - 43
+     - 196
+   * - 19 (QuadBox)
+     - passed
+     - 125
+     - 1,424 (1,009)
+     - 2,098 of 3,536 (59 %)
      - 0, 0, 0
      - 23
-     - 213
-     - 37
-     - 304
-   * - 18
-     - 125
-     - 1,353 (536)
-     - 1,162 of 3,463 (34 %)
-     - 0, 0, 0
-     - 40
-     - 217
-     - 66
-     - 313
-   * - 19 (QuadBox)
-     - 125
-     - 1,363 (563)
-     - 1,408 of 3,922 (36 %)
-     - 0, 0, 0
-     - 15
-     - 201
-     - 64
-     - 312
+     - 189
+     - 48
+     - 257
    * - 20 (QuadBox)
+     - passed
      - 125
-     - 1,334 (591)
-     - 1,334 of 3,465 (38 %)
+     - 1,426 (958)
+     - 1,726 of 3,053 (57 %)
      - 0, 0, 0
-     - 24
-     - 200
-     - 57
-     - 184
+     - 22
+     - 193
+     - 52
+     - 195
 
-Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without QuadBox changes) and sent 12,920 frames, of which 5,428 had a destination held to the rule. It held 12,402 of 32,792 destinations (38 %) to the exactly-once rule and found no frame lost, duplicated or stray, no drop counter above zero and 262 copies flushed. 544 commits fell inside a frame. The busy share of the links, as the mean over each pair's eight directed ring links over the time with traffic, the share of the interlinks of pair 0 over the whole time and over their RedBox time, and the share that each node offered, were:
+Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without QuadBox changes) and sent 14,679 frames, of which 9,870 had a destination held to the rule. It held 18,370 of 31,777 destinations (58 %, 54 to 63 % per seed) to the exactly-once rule and found no frame lost, duplicated or stray, no drop counter above zero and 377 copies flushed. 442 commits fell inside a frame. Of the 13,407 destinations left open, 8,942 were at a node touched by a change or in a half converted network of two, 2,325 belonged to frames whose source was touched, and 2,140 had no clean path. The busy share of the links, as the mean over each pair's eight directed ring links over the time with traffic, the share of the interlinks of pair 0 over the whole time and over their RedBox time, and the share that each node offered, were:
 
 .. list-table::
    :header-rows: 1
@@ -1814,92 +1830,99 @@ Over the ten seeds the run made 1,250 changes (1,000 on seeds 11 to 18 without Q
      - Interlinks of pair 0 as RedBoxes
      - Offered per node, pair 0 and pair 1
    * - 11
-     - 0.785 (0.713 to 0.839)
-     - 0.834 (0.774 to 0.872)
-     - 0.810
-     - 0.549 (0.433 to 0.634)
-     - 0.847 (0.808 to 0.893)
-     - 0.273 and 0.725
+     - 0.858 (0.827 to 0.923)
+     - 0.836 (0.768 to 0.924)
+     - 0.847
+     - 0.622 (0.513 to 0.701)
+     - 0.934 (0.886 to 0.966)
+     - 0.360 and 0.721
    * - 12
-     - 0.816 (0.761 to 0.888)
-     - 0.830 (0.790 to 0.889)
-     - 0.823
-     - 0.539 (0.353 to 0.774)
-     - 0.900 (0.857 to 0.932)
-     - 0.282 and 0.662
+     - 0.809 (0.750 to 0.876)
+     - 0.840 (0.763 to 0.888)
+     - 0.824
+     - 0.608 (0.324 to 0.800)
+     - 0.840 (0.794 to 0.933)
+     - 0.349 and 0.710
    * - 13
-     - 0.769 (0.728 to 0.804)
-     - 0.834 (0.777 to 0.930)
-     - 0.801
-     - 0.497 (0.317 to 0.591)
-     - 0.861 (0.824 to 0.918)
-     - 0.274 and 0.692
+     - 0.815 (0.719 to 0.960)
+     - 0.828 (0.774 to 0.914)
+     - 0.821
+     - 0.300 (0.215 to 0.418)
+     - 0.742 (0.632 to 0.998)
+     - 0.350 and 0.670
    * - 14
-     - 0.758 (0.717 to 0.768)
-     - 0.815 (0.779 to 0.903)
-     - 0.786
-     - 0.573 (0.222 to 0.817)
-     - 0.872 (0.841 to 0.945)
-     - 0.267 and 0.639
+     - 0.826 (0.765 to 0.883)
+     - 0.858 (0.815 to 0.920)
+     - 0.842
+     - 0.288 (0.096 to 0.414)
+     - 0.711 (0.615 to 0.802)
+     - 0.346 and 0.704
    * - 15
-     - 0.781 (0.735 to 0.834)
-     - 0.847 (0.791 to 0.871)
-     - 0.814
-     - 0.400 (0.000 to 0.861)
-     - 0.858 (0.740 to 0.882)
-     - 0.281 and 0.709
+     - 0.848 (0.778 to 0.918)
+     - 0.827 (0.779 to 0.904)
+     - 0.837
+     - 0.418 (0.000 to 0.761)
+     - 0.841 (0.796 to 0.885)
+     - 0.360 and 0.704
    * - 16
-     - 0.780 (0.723 to 0.847)
-     - 0.837 (0.789 to 0.908)
-     - 0.809
-     - 0.485 (0.267 to 0.642)
-     - 0.870 (0.840 to 0.890)
-     - 0.273 and 0.731
+     - 0.839 (0.720 to 0.944)
+     - 0.855 (0.800 to 0.911)
+     - 0.847
+     - 0.436 (0.149 to 0.627)
+     - 0.883 (0.774 to 0.960)
+     - 0.357 and 0.703
    * - 17
-     - 0.765 (0.700 to 0.846)
-     - 0.843 (0.782 to 0.898)
-     - 0.804
-     - 0.371 (0.047 to 0.758)
-     - 0.880 (0.503 to 0.909)
-     - 0.275 and 0.679
+     - 0.825 (0.658 to 0.936)
+     - 0.841 (0.761 to 0.900)
+     - 0.833
+     - 0.466 (0.341 to 0.709)
+     - 0.844 (0.770 to 0.963)
+     - 0.364 and 0.683
    * - 18
-     - 0.777 (0.737 to 0.824)
-     - 0.869 (0.813 to 0.941)
-     - 0.823
-     - 0.513 (0.115 to 0.694)
-     - 0.901 (0.827 to 0.951)
-     - 0.281 and 0.710
-   * - 19
-     - 0.782 (0.697 to 0.869)
-     - 0.828 (0.748 to 0.890)
-     - 0.805
-     - 0.485 (0.125 to 0.691)
-     - 0.898 (0.893 to 0.900)
-     - 0.228 and 0.615
-   * - 20
-     - 0.761 (0.728 to 0.795)
-     - 0.840 (0.801 to 0.882)
-     - 0.800
-     - 0.337 (0.138 to 0.583)
-     - 0.858 (0.844 to 0.894)
-     - 0.217 and 0.648
+     - 0.818 (0.737 to 0.881)
+     - 0.867 (0.809 to 0.910)
+     - 0.843
+     - 0.358 (0.253 to 0.517)
+     - 0.776 (0.696 to 0.860)
+     - 0.356 and 0.756
+   * - 19 (QuadBox)
+     - 0.791 (0.672 to 0.858)
+     - 0.830 (0.759 to 0.889)
+     - 0.811
+     - 0.437 (0.211 to 0.657)
+     - 0.861 (0.742 to 0.982)
+     - 0.261 and 0.553
+   * - 20 (QuadBox)
+     - 0.780 (0.699 to 0.905)
+     - 0.844 (0.727 to 0.928)
+     - 0.812
+     - 0.260 (0.100 to 0.524)
+     - 0.824 (0.805 to 0.907)
+     - 0.262 and 0.618
 
-Weighted by each run's time with traffic, the ring links of both pairs were 80.7 % busy on average, the networks of two 83.8 % and the ring of four 77.7 %. The requirement of links at least 80 % busy on average is therefore met on the networks of two but not on the ring of four. The interlinks of pair 0 were 87.5 % busy over the time their pair was a RedBox (50.3 to 95.1 % per node and seed) and 47.2 % over the whole time with traffic, and the interlinks of pair 1 carried nothing. ``make reconfig`` prints these figures on its ``TOTAL reconfig_load`` line.
+``make reconfig`` summed the run up on these lines:
 
-The ring of four stays below 80 % because its RedBox interlinks run near their line rate first. Forwarding sends every tagged ring frame that is not for the RedBox's node address to the interlink, and a unicast passes every node of the ring in one of its two directions, so a unicast between two other nodes loads an interlink as a group frame does. Only frames for the RedBox itself and those from its own SAN stay off it. A group frame takes about six of the eight directed ring links, so a ring link carries about as much as an interlink, and the interlink carries the RedBox's own host frames besides. While a QuadBox stands, each node offers a little less than half its share, so seeds 19 and 20 offer less on both pairs.
+.. code-block:: text
 
-We tried a raised offer on this tree before the run above: a share of 35 % on the ring of four, half of its frames sent as unicasts to a RedBox other than the sender where there was one, and 80 % of a RedBox's share sent from its SAN. Seeds 11 to 19 then had the ring of four 83.4 % busy on average (80.0 to 85.9 % per seed), the networks of two 84.0 % and the interlinks of pair 0 84.1 % over their RedBox time, with no frame lost, duplicated or stray. The interlinks were relieved only a little (84.1 % against 87.5 % in the run above), since a unicast between ring nodes still crosses the interlinks of the RedBoxes it is not for. With more frames in flight, frames waited longer in the queues, so their windows overlapped more changes. The share of destinations held to the rule fell to 21.5 to 37.2 % per seed. Seeds 17 and 18 held 23.4 and 21.5 % and failed the check that at least a quarter are held, so we kept the offer above. A share of 37 % had already failed that check on seed 12 (24.8 %).
+   TOTAL reconfig runs=10 changes=1250 frames=14679 frames_held=9870 checked=18370 lost=0 duplicated=0 stray=0 open=13407 touched_twice=1886 mid_frame=442 drops=0 flushed=377 wall_s=860
+   TOTAL reconfig_load runs=10 pair0 min=0.658 mean=0.819 max=0.960 pair1 min=0.727 mean=0.842 max=0.928 all_mean=0.831 time_us=11564.9 offered_pair0=0.333 offered_pair1=0.678 link min=0.000 mean=0.416 max=0.800 link_n0=0.387 link_n1=0.355 link_n2=0.431 link_n3=0.491 link_pair1_max=0.000 redbox=0.835 redbox_us=22725.0 redbox_n0=0.848 redbox_us_n0=5225.7 redbox_n1=0.860 redbox_us_n1=4687.0 redbox_n2=0.819 redbox_us_n2=6007.3 redbox_n3=0.820 redbox_us_n3=6805.1
 
-An earlier run of these seeds failed seeds 12, 13, 19 and 20 on copies that were still queued at a source's ring port or at an interlink when a later change flushed them, which the specification allows. The delivery model has held such copies open since then (section Touched ports and the rule).
+Weighted by each run's time with traffic, the ring of four was 81.9 % busy on average, the networks of two 84.2 % and all ring links together 83.1 %, so the requirement of links at least 80 % busy on average over the run is met on every network. The two seeds with QuadBox changes stay just below 80 % on the ring of four (79.1 and 78.0 %), because each node offers a little less than half its share while a QuadBox stands. The interlinks of pair 0 were 83.5 % busy over the time their pair was a RedBox and 41.6 % over the whole time with traffic, and the interlinks of pair 1 carried nothing.
+
+Forwarding sends every tagged ring frame that is not for a RedBox's node address to its interlink, and a unicast passes every node of the ring in one of its two directions. At the earlier offer (a share of 27.5 %, the frames of the ring addressed as on the other networks and 55 % of a RedBox's share from its SAN) the interlinks therefore ran near their line rate before the ring links did, and the ring of four reached only 77.7 %. Frames for a RedBox's own node address and frames from its own SAN stay off its interlink, which lets the present offer load the ring further. With the earlier delivery model, which counted a node's pair as touched over a frame's whole window, this offer held only 21.5 to 37.2 % of the destinations per seed and failed the check of a quarter on seeds 17 and 18.
+
+A first run of these seeds on this tree failed seed 20. Node 1 sent two group frames on pair 1 while its network turned from a PRP pair into a ring of two. It decided them as an HSR node, held them for 37 µs in the overload described below, and sent them with their HSR tags after the network had turned back into a PRP pair, so node 0 delivered both copies of each as frames without a trailer. The specification allows this, and the model has left such frames open since (section Touched ports and the rule). The run above was made after that change. The other nine seeds had passed the first run with the same figures.
 
 The test sets each node's offer from the configuration it has recorded, and a change of a network of two records the new mode only when its last commit and epoch round are done. When a PRP pair turns into a ring of two, both nodes are HSR nodes before that and still offer the PRP share of 93 %, so the links of the new ring are offered up to about 1.8 times their line rate for several microseconds. The queues absorb this without a drop, but the local copies of that ring then wait for tens of microseconds, and the busy shares of the networks of two include these bursts.
 
-``reconfig_short`` seeds 1 and 2 on this tree made 20 changes with 246 frames, held 250 of 506 destinations to the rule and found none lost, duplicated or stray. Their links were 0.847 and 0.846 busy on the ring of four, 0.878 and 0.911 on the networks of two, and 0.862 and 0.878 over all ring links, with 0.294 and 0.629 offered per node on the two pairs. Each had one RedBox, whose interlink was 99.1 and 99.9 % busy over its RedBox time of 68 and 58 µs.
+``reconfig_short`` seeds 1 and 2 (``make test-only ONLY=reconfig_short``) on this tree made 20 changes with 253 frames, held 349 of 486 destinations to the rule and found none lost, duplicated or stray. Their links were 0.946 and 0.836 busy on the ring of four, 0.815 and 0.831 on the networks of two, and 0.881 and 0.833 over all ring links, with 0.41 offered per node on pair 0. Seed 1 had one RedBox, whose interlink was 95.2 % busy over its RedBox time of 72 µs.
 
 Assumptions
 ~~~~~~~~~~~
 
 - The specification gives no bound on how long a commit takes. The run allows 200,000 core cycles for a commit and its epoch round.
+- The specification gives no time from a frame's SFD on the receive lines to its first word at the classifier, which decides the set it is handled under, nor from a frame's end to its last decision. The run allows 400 ns for each, as the reference model does, and takes a local frame as decided by 400 ns after its last beat or its end.
+- A copy queued for a port is taken to leave as it was decided whatever the port adopts later, unless the new set takes the port out. The specification says so for the frame's own handling and for the flush, not in as many words for a queued copy whose port changes its mode or node address.
 - Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
 
 Continuous integration
@@ -2040,6 +2063,8 @@ Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME to
 No ``.ci/run`` has been made with the CI forms, so the figures below are a plan from the durations table (``make_durations.py --plan 8``), not a measured run. The table keeps the wall times of the first CI run with the steps for every job whose form did not change. The 19 CI forms were run by ``make test-only NPROC=3`` from an empty simulator cache while other work kept the machine's load at 40 to 80 on eight cores, and the table takes the processor time of each (``--cpu``). All of them passed except ``quadbox_commit``, whose model did not yet follow the window in which the box's host frames may take either set.
 
 With that window in the model (section Reference model, Configuration changes), ``make test-only`` passed both forms of ``quadbox_commit`` seed 1 at load averages of 28 to 61 on eight cores: the CI form in 350 s (353 processor seconds, 204 copies at the box required and 545 optional, 4 host frames left open) and the full form of ``dv/tests/cases/top_full.txt`` in 336 s (433 processor seconds, 342 required, 514 optional and 4 host frames left open). ``quadbox_smoke``, ``quadbox_return``, ``quadbox_host_both`` and ``quadbox_ring`` passed with it. In the CI form the box sent sequence number 7 (``TDEST`` pair 1, last beat 56 ns after the ``COMMIT`` write) into both rings, and numbers 15 and 16 (``TDEST`` pair 0, last beats 56 ns and 1.25 µs after the write back to QuadBox mode) into ring 1 only, while ports 2 and 3 were still receiving frames that ended about 201 µs and 205 µs. A copy of the model that let every port take the set 400 ns after the write, whatever it was receiving, failed the same run, because it required number 16 on ports 2 and 3.
+
+With the box's ring frames held to the same window in place of 5 µs either side of the commit, ``make test-only`` passed both forms of ``quadbox_commit`` seed 1 again, at load averages of 20 to 45 on eight cores (285 s for the CI form and 380 s for the full form). The CI form then required 279 copies at the box and left 204 optional, against 204 and 545 before. The narrower window showed that the model kept one duplicate domain for both pairs of the box after it had parted, so it missed the second host copy that the switch gives a frame coming back round the other ring. The model now keeps pair 1 in a domain of its own unless it is a QuadBox pair. ``quadbox_ring``, ``quadbox_sync``, ``quadbox_host_both``, ``step_interlink`` and ``redbox_prp_pair`` passed with that change.
 
 .. list-table::
    :header-rows: 1
