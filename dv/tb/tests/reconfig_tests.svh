@@ -1,9 +1,11 @@
 // RECONFIGURATION UNDER LOAD
 
 localparam bit [15:0] RC_MAGIC = 16'h5243;
-localparam realtime RC_GUARD = 1us;  // after a commit is done, before the pair counts as settled
+localparam realtime RC_GUARD = 1us;  // after a commit is done, before the next change of the pair
+localparam realtime RC_RACE = 400ns;  // from an SFD to its first word at the classifier, at most
 localparam int RC_GROUP_PCT = 85;
-localparam int RC_SAN_PCT = 55;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_SAN_PCT = 80;  // share of a RedBox's traffic that comes from its interlink
+localparam int RC_TO_REDBOX_PCT = 50;  // ring frames sent to another node's RedBox, if there is one
 localparam int RC_MID_FRAME_PCT = 35;  // commits placed inside a frame on purpose
 localparam realtime RC_BRIDGE_SETTLE = 5us;
 
@@ -68,14 +70,38 @@ task automatic rc_land_in_frame(int node, int pair);
   #($urandom_range(500, 100) * 1ns);
 endtask
 
+// Time by which every port of `mask` has taken its new set. A port takes it at its first ingress
+// frame boundary after the COMMIT write, so a frame on its receive lines that starts before the
+// write has ended, or up to RC_RACE after, may hold the old set to the frame's end. The lines
+// are left to go idle first, since the monitor records a frame at its end.
+task automatic rc_adopted(int node, bit [6:0] mask, realtime written, realtime written_end,
+                          output realtime adopted);
+  realtime limit = written_end + RC_RACE;
+  if ($realtime < limit) #(limit - $realtime);
+  adopted = limit;
+  for (int port = 0; port < NUM_GMII; port++) begin
+    rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+    realtime give_up = $realtime + 15us;
+    if (!mask[port]) continue;
+    while (phy.vif.line_dv === 1'b1 && $realtime < give_up) #8ns;
+    for (int i = phy.delivered.size() - 1; i >= 0; i--) begin
+      rsp_frame frame = phy.delivered[i];
+      realtime ends = frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns;
+      if (ends <= written) break;
+      if (frame.sfd_time <= limit && ends + RC_RACE > adopted) adopted = ends + RC_RACE;
+    end
+  end
+endtask
+
 // Shadow writes of the pairs in `pairs`, one COMMIT write for all their ports, then COMMIT and
 // the domains' rounds polled until all are done
 task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair_cfg_t cfgs[2],
-                               bit mid_frame, output realtime written);
+                               bit mid_frame, output realtime written, output realtime adopted);
   bit [6:0] mask = 0;
   bit [31:0] pending;
   bit [31:0] domain;
   bit [1:0] rounds;
+  realtime written_end;
   longint start = rsp_tb_env::node(node).cycle_count;
   bit in_frame = 1'b0;
   int first = pairs[0] ? 0 : 1;
@@ -92,6 +118,7 @@ task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair
   if (mid_frame) rc_land_in_frame(node, first);
   written = $realtime;
   rc_write(node, REG_COMMIT, {25'h0, mask});
+  written_end = $realtime;
   for (int pair = 0; pair < NUM_PAIRS; pair++) begin
     if (!pairs[pair]) continue;
     in_frame |= rsp_tb_env::phy(
@@ -115,33 +142,49 @@ task automatic rc_commit_pairs(int node, bit [1:0] pairs, rsp_model_pkg::rc_pair
                     pending[6:0],
                     domain
                     ));
+  rc_adopted(node, mask, written, written_end, adopted);
 endtask
 
 task automatic rc_commit(int node, int pair, rsp_model_pkg::rc_pair_cfg_t cfg, bit mid_frame,
-                         output realtime written);
+                         output realtime written, output realtime adopted);
   rsp_model_pkg::rc_pair_cfg_t cfgs[2];
   cfgs[pair] = cfg;
-  rc_commit_pairs(node, 2'(1 << pair), cfgs, mid_frame, written);
+  rc_commit_pairs(node, 2'(1 << pair), cfgs, mid_frame, written, adopted);
 endtask
 
-// One change of one or more nodes of a pair, committed node by node. The nodes count as touched
-// from the start of the first COMMIT write to RC_GUARD after the last commit is done. Shadow
-// writes change nothing that forwarding sees.
+// One change of one or two nodes of a pair. The nodes count as touched from the start of the
+// first COMMIT write until every port named has taken its new set, so a network of two stays
+// touched while its nodes are in different modes. Both nodes commit at once to keep that time
+// short, and only the first waits for a frame to land in. Shadow writes change nothing that
+// forwarding sees.
 task automatic rc_apply(int nodes[$], int pair, rsp_model_pkg::rc_pair_cfg_t cfgs[$], string kind);
-  realtime from = -1.0;
-  realtime to;
+  realtime from = 1.0e18;
+  realtime to = 0.0;
+  realtime written[2];
+  realtime adopted[2];
   bit mid_frame = $urandom_range(99) < RC_MID_FRAME_PCT;
   foreach (nodes[i]) rc_busy[nodes[i]][pair] = 1'b1;
+  fork
+    begin : commit_all
+      for (int i = 0; i < nodes.size(); i++) begin
+        automatic int index = i;
+        fork
+          rc_commit(nodes[index], pair, cfgs[index], mid_frame && index == 0, written[index],
+                    adopted[index]);
+        join_none
+      end
+      wait fork;
+    end
+  join
   foreach (nodes[i]) begin
-    realtime written;
-    rc_commit(nodes[i], pair, cfgs[i], mid_frame, written);
-    if (from < 0.0) from = written;
+    if (written[i] < from) from = written[i];
+    if (adopted[i] > to) to = adopted[i];
   end
-  to = $realtime + RC_GUARD;
   foreach (nodes[i]) begin
     rc_model.touch(
         nodes[i], pair, from, to,
-        cfgs[i].mode != rc_now[nodes[i]][pair].mode || cfgs[i].addr != rc_now[nodes[i]][pair].addr);
+        cfgs[i].mode != rc_now[nodes[i]][pair].mode || cfgs[i].addr != rc_now[nodes[i]][pair].addr,
+        (rc_now[nodes[i]][pair].enable & ~cfgs[i].enable) != 0);
     rc_model.set_config(nodes[i], pair, cfgs[i], to);
     rc_now[nodes[i]][pair] = cfgs[i];
   end
@@ -278,12 +321,11 @@ task automatic rc_quadbox_change(int node);
     end
     rc_busy[node][0] = 1'b1;
     rc_busy[node][1] = 1'b1;
-    rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from);
-    to = $realtime + RC_GUARD;
+    rc_commit_pairs(node, 2'b11, cfgs, $urandom_range(99) < RC_MID_FRAME_PCT, from, to);
     if (give) rc_model.rings_joined(node, from);
     else rc_model.rings_parted(node, to);
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      rc_model.touch(node, p, from, to, 1'b1);
+      rc_model.touch(node, p, from, to, 1'b1, 1'b0);
       rc_model.set_config(node, p, p == 0 ? ring : pair, to);
     end
     rc_now[node][0] = ring;
@@ -357,7 +399,7 @@ endfunction
 // Share of the line time that a node offers on a pair, counting tag, FCS, preamble and gap. On
 // the ring of four every node's group frames pass every link, and on a ring of two both nodes'
 // do. A PRP pair sends each frame once per LAN.
-localparam real RC_RING_SHARE = 0.275;
+localparam real RC_RING_SHARE = 0.35;
 localparam real RC_PAIR_SHARE = 0.52;
 localparam real RC_PRP_SHARE = 0.93;
 localparam real RC_BROKEN_BOOST = 4.0 / 3.0;
@@ -400,8 +442,19 @@ function automatic real rc_rate(int node, int pair);
   return share;
 endfunction
 
+// A RedBox of the ring of four other than `node`, or -1
+function automatic int rc_other_redbox(int node);
+  int boxes[$];
+  for (int other = 0; other < 4; other++) begin
+    if (other != node && rsp_model_pkg::rsp_model_reconfig::is_redbox(rc_now[other][0].mode))
+      boxes.push_back(other);
+  end
+  return boxes.size() == 0 ? -1 : boxes[$urandom_range(boxes.size() - 1)];
+endfunction
+
 // A stable RedBox with its interlink in service sends part of its share from the network behind
-// the interlink.
+// the interlink. Half the frames of the ring of four go to the node address of another RedBox,
+// which keeps them off its interlink, so that its interlink is not the first link to fill.
 task automatic rc_traffic(int node, int pair);
   while (!rc_stop) begin
     rsp_model_pkg::rc_pair_cfg_t cfg = rc_now[node][pair];
@@ -414,9 +467,12 @@ task automatic rc_traffic(int node, int pair);
     bit [47:0] src = from_link ? rc_proxy_addr(node, $urandom_range(3)) : cfg.addr;
     int length;
     int id = rc_next_id++;
+    int redbox = (pair == 0) ? rc_other_redbox(node) : -1;
     rsp_frame frame;
     realtime line_time;
-    if ($urandom_range(99) < RC_GROUP_PCT) begin
+    if (redbox >= 0 && $urandom_range(99) < RC_TO_REDBOX_PCT) begin
+      dst = rc_now[redbox][0].addr;
+    end else if ($urandom_range(99) < RC_GROUP_PCT) begin
       dst = ($urandom_range(7) == 0) ? 48'hFFFF_FFFF_FFFF : RING_GROUP;
     end else if (pair == 0) begin
       dst = rc_now[(node+1+$urandom_range(2))%4][0].addr;
@@ -461,6 +517,24 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
                           output real link[4][NUM_PAIRS], output real redbox_busy[4],
                           output realtime redbox_time[4]);
   for (int pair = 0; pair < NUM_PAIRS; pair++) load[pair] = '{1.0, 0.0, 0.0};
+
+  // When each source took its frames in: the host frames' first and last beats, and the SAN
+  // frames on the receive lines of the interlink
+  for (int node = 0; node < 4; node++) begin
+    rsp_axis_source source = rsp_tb_env::host_tx(node);
+    rsp_gmii_phy phy = rsp_tb_env::phy(node, 4);
+    foreach (source.accepted[i]) begin
+      int id = rc_frame_id(source.accepted[i]);
+      if (id >= 0) rc_model.taken(id, source.first_times[i], source.accept_times[i]);
+    end
+    foreach (phy.delivered[i]) begin
+      rsp_frame frame = phy.delivered[i];
+      int id = rc_frame_id(frame.data);
+      if (id >= 0)
+        rc_model.taken(id, frame.sfd_time,
+                       frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns);
+    end
+  end
   for (int node = 0; node < 4; node++) begin
     rsp_axis_sink sink = rsp_tb_env::host_rx(node);
     foreach (sink.packets[i]) begin
@@ -486,7 +560,7 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
         end
         if (id < 0) continue;
         if (frame.fcs_ok && frame.sfd_seen && !frame.er_seen)
-          rc_model.seen_wire(id, node, port, frame.sfd_time);
+          rc_model.seen_wire(id, node, port, frame.sfd_time, frame.data.size());
         else rc_model.seen_errored++;
       end
       share = busy / ((to - from) / 1ns);
@@ -625,6 +699,12 @@ task automatic rc_run(int changes);
   foreach (rc_model.failures[i]) rsp_tb_log::error(rc_model.failures[i]);
   foreach (rc_kinds[kind]) kinds = {kinds, $sformatf(" %s: %0d,", kind, rc_kinds[kind])};
   rsp_tb_env::note($sformatf("changes:%s", kinds));
+  rsp_tb_env::note($sformatf(
+                   "open destinations: %0d at a touched node or in a mixed network, %0d of a touched source, %0d without a clean path",
+                   rc_model.loose_here,
+                   rc_model.loose_source,
+                   rc_model.loose - rc_model.loose_here - rc_model.loose_source
+                   ));
   $display(
       "MEASURE reconfig changes=%0d frames=%0d frames_held=%0d checked=%0d lost=%0d duplicated=%0d stray=%0d open=%0d touched_twice=%0d mid_frame=%0d drops=%0d flushed=%0d",
       rc_done, rc_model.frames.size(), rc_model.frames_checked, rc_model.checked, rc_model.lost,
