@@ -22,12 +22,14 @@ fi
 netlist="$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")"
 mkdir -p "$work"
 
+# The layout's post-route script sources this hold repair first.
+export ROUTE_REPAIR_TCL="$root/tools/layout_hold_eco.tcl"
+
 make -C "$FLOW_HOME" \
   DESIGN_CONFIG="$root/syn/layout.mk" \
   DESIGN_NAME="$top" \
   WORK_HOME="$work" \
   SYNTH_NETLIST_FILES="$netlist" \
   OPENROAD_EXE="$(command -v laypnr)" \
-  POST_DETAIL_ROUTE_TCL="$root/tools/layout_hold_eco.tcl" \
   NUM_CORES="${NUM_CORES:-4}" \
   "$target" 2>&1 | tee "$work/flow.log"
