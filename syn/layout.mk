@@ -50,9 +50,11 @@ export PRE_DETAIL_ROUTE_TCL = $(syn_dir)layout_pin_access.tcl
 # routing and the final timing uses extracted ones.
 export HOLD_SLACK_MARGIN = 20
 
-# The layout entry of the tools folder adds a hold repair on extracted wires after
-# detailed routing, because the estimate above misses the bank address nets of the
-# shared buffer by up to 48 ps.
+# After detailed routing the script below runs the hold repair on extracted wires
+# that ROUTE_REPAIR_TCL names, because the estimate above misses the bank address
+# nets of the shared buffer by up to 48 ps. It then removes the pin access
+# obstructions and checks the whole routed layout into 5_route_drc.rpt.
+export POST_DETAIL_ROUTE_TCL = $(syn_dir)layout_route_check.tcl
 
 # The reset ports drive their registers without buffers until placement.
 export PRE_FLOORPLAN_TCL = $(syn_dir)layout_reset_untimed.tcl
