@@ -304,9 +304,9 @@ constraints of ``syn/rsp_unit.sdc``, and then ``syn/check_layout.py``. ``UNITS``
 picks some of the units. ``make pnr-top`` lays out the whole top in the same way with
 ``syn/rsp_top.sdc``. The check reads the flow's reports and fails on negative setup
 or hold slack of any clock at either corner, on a clock period other than the
-specification's, on a router DRC violation or an unrouted net, and on a missing
-report or report section. The tools that run each step are listed in the tools
-folder.
+specification's, on a violation found by the router's DRC check of the routed
+layout or an unrouted net, and on a missing report or report section. The tools
+that run each step are listed in the tools folder.
 
 .. list-table::
    :header-rows: 1
@@ -322,11 +322,11 @@ folder.
    * - pins
      - M4 and M6 on the left and right edges, M5 and M7 above and below, at every track
    * - register file pin access
-     - via cuts blocked over the pin column of every ``fakeregfile_128x64`` (``syn/layout_pin_access.tcl``)
+     - via cuts blocked over the pin column of every ``fakeregfile_128x64`` during detailed routing (``syn/layout_pin_access.tcl``), and unblocked before the route DRC check (``syn/layout_route_check.tcl``)
    * - placement density
      - 0.60
    * - hold repair margin
-     - 20 ps on estimated wires before routing, 5 ps on extracted wires after detailed routing (the tools folder's hook after routing)
+     - 20 ps on estimated wires before routing, 5 ps on extracted wires after detailed routing (the tools folder's repair, run by the script after routing)
 
 The RAM macros have one Liberty file each, which serves both corners, and an
 abstract without layout, so their cells stay empty in the GDS. Each macro has its
@@ -395,6 +395,40 @@ then land on a pin, and the router enters every pin on M4 from outside the macro
 The obstruction lies inside the macro outline, where the abstract already blocks
 M1 to M4, so it takes no routing resource from the standard cells. The mapping of
 the wrappers is unchanged.
+
+The obstruction only steers the router and is not part of the layout. The router's
+own report still counted vias beside it, which failed the fourth whole-top attempt on
+14 V4 vias whose real geometry is clean. The script after detailed routing
+(``syn/layout_route_check.tcl``) therefore runs the hold repair after routing first,
+then deletes the V3 and V4 obstructions that lie inside the outline of a register
+file, and leaves every other obstruction in place. It then runs the router's
+``drt::check_drc`` over the whole routed design into ``5_route_drc.rpt``, the report
+that the layout check counts. The old report is deleted first, so a check that does
+not run leaves no report and the layout check fails. The layout check also reads the
+router's own count after its last pass from ``5_2_route.log``, and that count is taken
+with the obstructions in place (section Whole top).
+
+The flow deletes every routing obstruction on its own in the final report step, but
+only after it has written ``6_final.odb``. ``6_final.def`` and the GDS, which is
+merged from that DEF, hold none. In the fourth whole-top attempt the step logged 164
+deleted obstructions, the DEF had no blockages, and ``6_final.odb`` still held all
+164. None of this reaches the route DRC report, which is written in the routing step.
+
+We checked that the report counts real faults by running the same script by hand on
+stage databases that the flow had written (``5_2_route.odb``, with the obstructions
+still in place).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Database
+     - Markers counted by the layout check
+   * - whole top of the fourth attempt (``make pnr-top``), obstructions kept
+     - 278, all on V4: the 14 via spacing markers of the router's report at the same places, and 264 between the power grid's V4 vias and the obstructions (88 cut shorts, 176 cut spacing), which the router's report leaves out
+   * - the same, after the script deleted the 164 obstructions
+     - 0
+   * - host port unit (``make pnr UNITS=rsp_host``), a 20 um square M3 obstruction added at the centre of the core
+     - 413 shorts on M3, after the script deleted the unit's 16 register file obstructions and kept the added one
 
 Hold at the buffer's macro pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -519,14 +553,15 @@ skew limit of 50 ps (``clock_tree_synthesis -max_skew 50`` on the placed unit) c
 so balancing the tree would not remove that padding.
 
 The figures point to the wire estimate, not to the skew or the room beside the pins.
-A hook after detailed routing (in the tools folder, since it uses the router's own
-repair command) therefore repairs hold again on extracted wires, to a margin of 5 ps, and
-routes and extracts the touched nets again. Ends that meet the margin are left as they
-are, and setup is kept. In the buffer unit it added 338 hold cells and resized 268 cells. On nine of the ten
-paths above one of the new cells lies within 2.6 um of the macro pin, on the tenth they
-lie beside the launching register, and the ten paths end with 39 to 72 ps of hold
-slack. In a unit where every end meets the margin it changes nothing. The last
-column of the table is from ``make pnr UNITS=rsp_bufmgr`` with the hook.
+A hold repair after detailed routing (kept in the tools folder, since it uses the
+router's own repair command, and run first by the script after routing) therefore
+repairs hold again on extracted wires, to a margin of 5 ps, and routes and extracts
+the touched nets again. Ends that meet the margin are left as they are, and setup is
+kept. In the buffer unit it added 338 hold cells and resized 268 cells. On nine of
+the ten paths above one of the new cells lies within 2.6 um of the macro pin, on the
+tenth they lie beside the launching register, and the ten paths end with 39 to 72 ps
+of hold slack. In a unit where every end meets the margin it changes nothing. The
+last column of the table is from ``make pnr UNITS=rsp_bufmgr`` with the hook.
 
 Results
 ~~~~~~~
@@ -539,8 +574,16 @@ fill and taps, plus that of the macros. All 18 units were laid out again on the 
 this tree with the hold repair after routing (section above), and every routed netlist
 was checked again by ``make equiv``. The repair after routing changed the buffer unit
 alone: every other unit met its 5 ps margin on extracted wires and left it with
-nothing to do. Those units give the figures of their earlier layouts, but the tagger
-and the supervision generator, whose netlists changed with the RTL since then.
+nothing to do.
+
+The figures are those of a later ``make pnr`` of all 18 units, from the same
+synthesized netlists, with the route DRC check of the section Register file pin
+access. It gave every unit the figures and check results of the run before it, and
+every routed netlist (``6_final.v``) came out byte for byte equal to the one that
+``make equiv`` had proved, so the proofs were not run again. The check deleted 164
+register file obstructions over the 18 units (64 each in the buffer and the queue,
+16 each in forwarding and the host port, 4 in the CSR unit) and found no violation
+in any unit.
 
 .. list-table::
    :header-rows: 1
@@ -804,17 +847,32 @@ margin on estimated wires, and extraction takes up to 9 ps of that back.
 Whole top
 ~~~~~~~~~
 
+The fifth attempt (``make pnr-top NUM_CORES=3``) laid out the synthesized netlist of
+the fourth attempt below with the route DRC check of the section Register file pin
+access, in 27 minutes of flow steps on three cores. Its routed netlist and its
+``6_final.def`` are byte for byte equal to those of the fourth attempt, the detailed
+routing log shows the same violation counts pass by pass, and
+``syn/check_layout.py`` gives the same slack, cell, area and utilization figures
+(table below). The check deleted the 164 register file obstructions after the hold
+repair, and ``5_route_drc.rpt`` holds no violation. ``make pnr-top`` still fails, on
+the second rule of the layout check that reads the router's own count after its last
+pass in ``5_2_route.log``. That count is 14, the V4 vias beside the obstructions
+described below, and it is taken before the obstructions are deleted. The final
+report step of the flow now deletes no obstruction, since none is left. Run by hand
+on the fifth attempt's ``6_final.odb``, after fill, ``drt::check_drc`` found no
+violation there either.
+
 The fourth attempt (``make pnr-top NUM_CORES=4``) laid out synthesis's netlist of the
 whole top on the RTL of this tree, with the settings above and the hold repair after
 routing, in 36 minutes of flow steps on four cores. Synthesis gave 442,396 cells
 (131,707 registers) and 151 macros. Setup and hold are met on every clock at both
 corners and every net is routed, but detailed routing left 14 violations, so
-``make pnr-top`` fails.
+``make pnr-top`` failed.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item (``make pnr-top``)
+   * - Item (``make pnr-top``, fourth and fifth attempts)
      - Result
    * - core clock tree
      - latency 380 ps to 682 ps at WC on placement estimates, skew 302 ps
@@ -840,10 +898,11 @@ pin access hook (section Register file pin access), at the pin columns of two
 hemmed in by obstructions and supply wires. The obstruction is a routing aid, which the
 flow deletes before it writes the final DEF: with the 164 via obstructions taken off
 ``6_final.odb``, the router's ``drt::check_drc`` found no violation in the routed top. The
-layout check counts the router's report, so it fails. The hold of the bank address paths,
+layout check then counted the router's report and the router's own count in the
+route log, so it failed on both. The hold of the bank address paths,
 which failed the third attempt by 0.9 ps, is met: the worst core hold end at BC was
 a bank macro address pin of the buffer unit at +5.3 ps after routing, and the repair
-after routing raised it. No fifth attempt was run.
+after routing raised it.
 
 The third attempt, on the RTL of commit 05d5bb9 with the hold repair margin alone (74
 minutes on two cores, 445,767 cells), routed with no violation, met setup on every
