@@ -2133,6 +2133,8 @@ The runner named ten jobs that took half again as long as ``dv/tests/test_durati
 
 A first start of the same run was stopped after eight tests had ended. Six of them (``bmc_ring``, ``quadbox_r4``, ``quadbox_gm``, ``bmc_redbox_gm_prp``, ``pdelay_ring`` and ``step_interlink``) failed on ``check_pcap: tshark not found``, because tshark was not yet installed on the machine when they ended. The pcap check was the only error in each, and all six passed in the run above.
 
+The delivery model of the reconfiguration run changed after that run (section Reconfiguration run), and with it the duplicate domains of the shared node model. We therefore ran ``make test-full NPROC=3 TEST_TIMEOUT=5400`` once more, on a clean clone of the merged tree with tshark installed, while a coverage run kept three more cores busy. All 25 tests passed again, and the runner closed with ``25 passed, 0 failed`` after 950 s of wall time on three slots. The tests took 2,813 s of wall time and 5,927 processor-seconds together, and the longest was ``quadbox_commit`` at 288 s.
+
 The full forms reported these figures in the same run:
 
 .. list-table::
