@@ -2135,7 +2135,7 @@ A first start of the same run was stopped after eight tests had ended. Six of th
 
 The delivery model of the reconfiguration run changed after that run (section Reconfiguration run), and with it the duplicate domains of the shared node model. We therefore ran ``make test-full NPROC=3 TEST_TIMEOUT=5400`` once more, on a clean clone of the merged tree with tshark installed, while a coverage run kept three more cores busy. All 25 tests passed again, and the runner closed with ``25 passed, 0 failed`` after 950 s of wall time on three slots. The tests took 2,813 s of wall time and 5,927 processor-seconds together, and the longest was ``quadbox_commit`` at 288 s.
 
-The full forms reported these figures in the same run:
+The full forms reported these figures in the first of the two runs:
 
 .. list-table::
    :header-rows: 1
