@@ -1046,7 +1046,7 @@ The cover points are covergroups in three collectors that ``dv/tb/tb.f`` binds i
 Results
 ~~~~~~~
 
-``make coverage NPROC=3`` ran the 84 rows of ``dv/coverage/cov_tests.txt`` (66 single-switch tests and 18 unit testbenches) on this tree in 1,689 s of wall time, on a machine that other jobs kept loaded about two times over at its start and left idle at its end. The top-level build took 321 s. All 84 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` joined the list after this run and is not in its figures. It passes in the simulator at seeds 1 and 2, and built alone by ``make test-verilator`` it passes at seed 1 in Verilator.
+``make coverage NPROC=3`` ran the 85 rows of ``dv/coverage/cov_tests.txt`` (67 single-switch tests and 18 unit testbenches) on a clean clone of this tree in 1,640 s of wall time, beside a run of ``make test-full`` on three more slots and, at its end, a CI run. The top-level build took 137 s. All 85 runs passed in Verilator, and the full list reached 3,024 of 3,074 lines (98.4 %) and 1,612 of 1,646 branches (97.9 %), with 101 of the 109 cover-point bins hit and the other eight listed. The table gives each folder. No line is excluded, and ``dv/coverage/exclusions.txt`` is empty. The CI subset ``dv/coverage/cov_ci.txt``, with the CI forms of its two commit sweeps (``+stride=4``), is measured in every ``make ci``, and its figures of the last run are given in the README. ``bmc_gm_id_commit`` is among the rows of this run, and the line, branch and bin totals are those of the run before it joined. It passes in the simulator at seeds 1 and 2, and built alone by ``make test-verilator`` it passes at seed 1 in Verilator.
 
 .. list-table::
    :header-rows: 1
