@@ -1358,7 +1358,7 @@ We tried Bitwuzla on the slower tasks and use it where it was faster: the first-
 
 The duplicate-table tasks also assert that at most four requests are outstanding and that no response comes without a request. Each harness also has a cover task (``reach``) that must reach a case where the property bites: a second host grant offered for a live key, two copies queued for the watched frame, a shadow copy that changes the node address, a watched copy taken several cycles after it came in. The induction proofs of the commit logic hold with two helper assertions, which are proved with them: the harness's pending bit of the watched port follows the design's user pending bit, and a frame in flight under the previous set keeps the port retiring.
 
-The table gives the results of one run of ``make formal FORMAL_JOBS=2`` on this tree, two tasks at once. The four cover tasks were reached (in 5 s, 72 s, 3 s and 44 s), the six planted faults each made their task fail, and the whole run took 480 s on a machine that other jobs kept loaded about 45 on eight cores. In a run of ``make formal ONLY=fwd FORMAL_JOBS=2`` just before it, ``fwd:originator`` took 139 s, ``fwd:once_per_port`` 138 s and ``fwd:reach`` 68 s, and both planted forwarding faults failed their tasks. ``make ci`` has not run since the forwarding depths were raised.
+The table gives the results of one run of ``make formal FORMAL_JOBS=2`` on this tree, two tasks at once. The four cover tasks were reached (in 5 s, 72 s, 3 s and 44 s), the six planted faults each made their task fail, and the whole run took 480 s on a machine that other jobs kept loaded about 45 on eight cores. In a run of ``make formal ONLY=fwd FORMAL_JOBS=2`` just before it, ``fwd:originator`` took 139 s, ``fwd:once_per_port`` 138 s and ``fwd:reach`` 68 s, and both planted forwarding faults failed their tasks. In the ``.ci/run`` of this tree the proofs ran three at once beside the tests and passed 20 of 20 in 161 s, the planted faults of ``fwd:originator`` and ``fwd:once_per_port`` failing their tasks in 32 s and 28 s.
 
 Induction
 ~~~~~~~~~
@@ -1479,7 +1479,7 @@ To see that a proof can fail, row 56 was also run with the loop bound cut to 7, 
 Results
 ~~~~~~~
 
-The last full ``make mutants NPROC=3`` ran all 59 enabled rows, among them rows 2 and 9, which are back at their current lines, the tagger's rows and row 63. It killed 52 rows, proved 5 equivalent and found only the two waived rows surviving. It took 1,288 s of wall time on a machine that other jobs kept at a load average of 30 to 50 on eight cores, and the rows used 1,769 CPU seconds. That is under 600 s of work for each of the three slots, and the longest row took 390 CPU seconds, so the step should fit in about ten minutes when each of its slots has a core to itself. On the loaded one most rows took two to three times their CPU time. In the ``.ci/run`` of this tree, with no other load on the machine, ``make mutants NPROC=3`` ran the same 59 rows beside the tests in 563 s (1,428 CPU seconds) with the same result.
+The last full ``make mutants NPROC=3`` ran all 59 enabled rows, among them rows 2 and 9, which are back at their current lines, the tagger's rows and row 63. It killed 52 rows, proved 5 equivalent and found only the two waived rows surviving. It took 1,288 s of wall time on a machine that other jobs kept at a load average of 30 to 50 on eight cores, and the rows used 1,769 CPU seconds. That is under 600 s of work for each of the three slots, and the longest row took 390 CPU seconds, so the step should fit in about ten minutes when each of its slots has a core to itself. On the loaded one most rows took two to three times their CPU time. In an earlier ``.ci/run``, with no other load on the machine, ``make mutants NPROC=3`` ran the same 59 rows beside the tests in 563 s (1,428 CPU seconds), and in the ``.ci/run`` of this tree, beside a coverage run for part of the time, in 715 s (1,378 CPU seconds), both with the same result.
 
 .. list-table::
    :header-rows: 1
@@ -2174,7 +2174,7 @@ Any failed test or step fails ``make ci``. A test listed in ``dv/tests/known_iss
 Time and plan
 ~~~~~~~~~~~~~
 
-The first ``.ci/run`` with the CI forms, on a clean clone of this tree with an empty HOME and no other load on the developers' machine, passed in 1,407 s (23 min 27 s). Lint and synthesis lint took about 19 s, and the runner 1,388 s on eight slots for the 129 tests and the four steps: the proofs 166 s, the servo model 3 s, the coverage subset 707 s and the mutants 563 s. The plan below, made before that run from processor times on a loaded machine, was about 540 s high. ``dv/tests/test_durations.txt`` is now written from this run. The next ``.ci/run``, on this tree with the durations table of that run, passed in 1,298 s, with the runner at 1,280 s (the coverage subset 663 s, the mutants 508 s and the proofs 165 s).
+The first ``.ci/run`` with the CI forms, on a clean clone of this tree with an empty HOME and no other load on the developers' machine, passed in 1,407 s (23 min 27 s). Lint and synthesis lint took about 19 s, and the runner 1,388 s on eight slots for the 129 tests and the four steps: the proofs 166 s, the servo model 3 s, the coverage subset 707 s and the mutants 563 s. The plan below, made before that run from processor times on a loaded machine, was about 540 s high. ``dv/tests/test_durations.txt`` is now written from this run. The next ``.ci/run``, with the durations table of that run, passed in 1,298 s, with the runner at 1,280 s (the coverage subset 663 s, the mutants 508 s and the proofs 165 s). The ``.ci/run`` of this tree, with the deeper forwarding proofs and ``bmc_gm_id_commit``, passed in 1,355 s (22 min 35 s) on a clean clone with an empty HOME, while a full coverage run held three more cores for its first 15 minutes. The runner took 1,332 s on eight slots for the 130 tests and the four steps: the proofs 161 s, the servo model 3 s, the coverage subset 775 s and the mutants 715 s.
 
 Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
 
