@@ -16,9 +16,9 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - 400 MHz core clock at the slow corner, layout sign-off
+   * - 400 MHz core clock at the slow corner, layout of the whole top beside the unit sign-off
      - Layout is signed off unit by unit, and all 18 unit module types of ``rsp_top`` pass ``make pnr`` (every net routed, no router violation, no negative setup or hold slack at WC and BC). The buffer unit (``rsp_bufmgr``) failed its two earlier attempts on hold at BC (-14.1 ps and -21.7 ps), on the paths from its bank address registers into the address pins of its ``fakeram7_2048x39`` macros, because the hold repair before routing timed their wires on global-route estimates that gave them 16 to 48 ps more delay than extraction. A hold repair on extracted wires after detailed routing (a hook of the tools folder) now passes it with +14.6 ps of hold at BC and +7.6 ps of setup at WC; it changed no other unit. The whole top is not signed off. Its fourth attempt (``make pnr-top`` on this tree, 593,139 cells, 151 macros) met setup and hold on every clock at both corners (core clock +360.3 ps setup at WC, +16.0 ps hold at BC) with every net routed, but detailed routing left 14 via spacing violations on V4 against the via obstruction of the register file pin access step, at two register files of the buffer's accounting RAMs. The layout now deletes those obstructions after the hold repair and checks the whole routed layout with the router's ``drt::check_drc`` into the route DRC report. The fifth attempt (``make pnr-top NUM_CORES=3``) gave a routed netlist and final DEF byte for byte equal to the fourth's, the same slack figures and a route DRC report with no violation, but ``make pnr-top`` still fails, because the layout check also reads the router's own count after its last pass in the route log, which is 14 and is taken while the obstructions are in place. All 18 units passed ``make pnr`` again with the new check, with unchanged figures and routed netlists. The third attempt had routed cleanly and missed hold at BC by 0.9 ps, and the first two ended with 4,329 and 8,087 router violations at the register file pins.
-   * - equivalence of the netlists with the RTL
+   * - equivalence of the whole-top netlists with the RTL
      - ``make equiv`` proves all 18 routed unit netlists of this tree's layouts equal to their RTL (exit 0), the buffer unit's with the hold cells of the repair after routing. The MAC is proved in replace mode, since the checker counts reset cycles on one clock only and the MAC has three: after four rounds of all clocks every power-up state of the netlist acts as one of the RTL, and nothing is compared during those rounds. The whole-top check of synthesis's netlist gave no answer in two earlier runs (90 minutes on one thread and 65 minutes on four, exit 2), and the routed whole top was not checked.
 
 Failing tests
