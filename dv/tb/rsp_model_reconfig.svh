@@ -328,6 +328,7 @@ class rsp_model_reconfig;
     realtime from = (node == frame.node) ? (frame.taken ? frame.taken_from : frame.sent_at) : 1.0e18;
     realtime to = frame.sent_at;
     realtime held;
+    realtime owed_until[4];
     bit arrived[4];
     span_seen[node] = node == frame.node;
     walk_seen[node] = 1'b0;
@@ -348,6 +349,7 @@ class rsp_model_reconfig;
         to = frame.host_last[node][pair];
     end
     to += SETTLE;
+    for (int port = 0; port < 4; port++) owed_until[port] = owed(frame, node, port, from, arrived);
 
     // The source decides a local frame within RACE of its last beat or end. Without that time
     // it may decide it until its first copy leaves.
@@ -360,10 +362,7 @@ class rsp_model_reconfig;
         if (!frame.taken && first_out > source_to) source_to = first_out;
         if (first_out > source_held) source_held = first_out;
       end
-      for (int port = 0; port < 4; port++) begin
-        if (owed(frame, node, port, from, arrived) > source_held)
-          source_held = owed(frame, node, port, from, arrived);
-      end
+      foreach (owed_until[port]) if (owed_until[port] > source_held) source_held = owed_until[port];
       if (source_to > to) to = source_to;
     end
 
@@ -372,9 +371,7 @@ class rsp_model_reconfig;
       if (frame.wire_count[node][port] > 0 && frame.wire_last[node][port] + frame.line_time > held)
         held = frame.wire_last[node][port] + frame.line_time;
     end
-    for (int port = 0; port < 4; port++) begin
-      if (owed(frame, node, port, from, arrived) > held) held = owed(frame, node, port, from, arrived);
-    end
+    foreach (owed_until[port]) if (owed_until[port] > held) held = owed_until[port];
     span_from[node] = from;
     span_to[node]   = to;
     span_held[node] = held;
