@@ -49,6 +49,11 @@ Address map
      - 0x0
      - 1
      - time base control and snapshot
+   * - XG
+     - 0x0200
+     - 0x0
+     - 1
+     - port 4 attachment, XGMII link state and counts
    * - PORT
      - 0x1000
      - 0x40
@@ -137,7 +142,7 @@ Global registers
      - 31:16
      - MAJOR
      - RO
-     - 0x3
+     - 0x4
      - major revision of the register map
    * - 0x008
      - STATUS
@@ -202,9 +207,16 @@ Global registers
      - W1C
      - 0x0
      - ``TIME_STATUS.SLEWING`` fell
+   * -
+     -
+     - 5
+     - LINK_FAULT
+     - W1C
+     - 0x0
+     - ``XG_STATUS.LOCAL_FAULT`` or ``XG_STATUS.REMOTE_FAULT`` changed
    * - 0x010
      - IRQ_MASK
-     - 4:0
+     - 5:0
      - ENABLE
      - RW
      - 0x0
@@ -252,12 +264,12 @@ Global registers
      - 0x2626
      - duplicate forget time in units of 2^14 core cycles (9766 is 400 ms)
    * - 0x024
-     - LOCAL_QUOTA
+     - HOST_QUOTA
      - 11:0
      - CELLS
      - RW
-     - 0x400
-     - cells that frames from the host and the interlinks may hold together
+     - 0x200
+     - cells that frames from the host may hold
    * - 0x028
      - GEN_RESERVE
      - 7:0
@@ -293,10 +305,24 @@ Global registers
      - RW
      - 0x3D1
      - hold time of a two-step Sync waiting for its Follow_Up, in units of 4,096 core cycles (977 is 10 ms, 4,095 is 41.9 ms)
+   * - 0x048
+     - IL0_QUOTA
+     - 11:0
+     - CELLS
+     - RW
+     - 0x200
+     - cells that frames from interlink 0 (port 4) may hold
+   * - 0x04C
+     - IL1_QUOTA
+     - 11:0
+     - CELLS
+     - RW
+     - 0x200
+     - cells that frames from interlink 1 (port 5) may hold
 
 ``TABLE_EVICT`` wraps and reads zero after core reset. A read returns the evictions of every cycle before its setup phase. A new ``HOLD_TIME`` applies to every held Sync from the next tick of the hold timer.
 
-``VERSION`` reads 3.0. Revision 3.0 moved ``CLOCK_ID_HI``, ``CLOCK_ID_LO``, ``ACTIVE_CLOCK_ID_HI`` and ``ACTIVE_CLOCK_ID_LO`` out of every GMII port into the ``CLOCK`` block, where one pair serves the whole node, and added ``CLOCK_COMMIT``. Revision 2.0 added the per-port clock identity, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED``, and removed ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` of revision 1.0. The major revision steps when a register is removed or moved, the minor one when registers or fields are only added.
+``VERSION`` reads 4.0. Revision 4.0 replaced ``LOCAL_QUOTA``, which the host and both interlinks shared, by one quota per local source (``HOST_QUOTA`` at the same offset, ``IL0_QUOTA`` and ``IL1_QUOTA``), and added the ``XG`` block and ``IRQ_STATUS.LINK_FAULT``. Revision 3.0 moved ``CLOCK_ID_HI``, ``CLOCK_ID_LO``, ``ACTIVE_CLOCK_ID_HI`` and ``ACTIVE_CLOCK_ID_LO`` out of every GMII port into the ``CLOCK`` block, where one pair serves the whole node, and added ``CLOCK_COMMIT``. Revision 2.0 added the per-port clock identity, ``PD_MULTI_RESP``, ``SERVO_BAD_ORIGIN`` and ``LINK_TAGGED``, and removed ``BMC_CLOCK_ID_HI`` and ``BMC_CLOCK_ID_LO`` of revision 1.0. The major revision steps when a register is removed or moved, the minor one when registers or fields are only added.
 
 Time registers
 ~~~~~~~~~~~~~~
@@ -439,6 +465,85 @@ Time registers
      - PTP nanoseconds at the last snapshot
 
 A ``TIME_SNAP`` write samples both counters in the first cycle of its access phase, so a later read of the ``SNAP_*`` registers always returns one consistent time. ``TIME_SET`` and ``TIME_SLEW`` reach the time base as one-cycle pulses in the same cycle.
+
+XGMII registers
+~~~~~~~~~~~~~~~
+
+.. list-table:: XG
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - XG_CTRL
+     - 0
+     - ATTACH
+     - RW
+     - 0x0
+     - attachment of port 4: 0 GMII, 1 XGMII at 10 Gb/s
+   * - 0x004
+     - XG_STATUS
+     - 0
+     - LOCAL_FAULT
+     - RO
+     - 0x0
+     - the XGMII receive link-fault state is local fault
+   * -
+     -
+     - 1
+     - REMOTE_FAULT
+     - RO
+     - 0x0
+     - the XGMII receive link-fault state is remote fault
+   * -
+     -
+     - 2
+     - IDLE
+     - RO
+     - 0x0
+     - both MACs of port 4 hold no frame in either direction
+   * -
+     -
+     - 8
+     - RX_IN_RESET
+     - RO
+     - 0x0
+     - the XGMII receive domain is in reset
+   * -
+     -
+     - 9
+     - TX_IN_RESET
+     - RO
+     - 0x0
+     - the XGMII transmit domain is in reset
+   * - 0x010
+     - XG_LOCAL_FAULTS
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - times the receive link-fault state became local fault
+   * - 0x014
+     - XG_REMOTE_FAULTS
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - times the receive link-fault state became remote fault
+   * - 0x018
+     - XG_TX_DRAINED
+     - 31:0
+     - COUNT
+     - RO
+     - 0x0
+     - frames discarded by the XGMII transmitter while it sent fault or idle
+
+A write that changes ``XG_CTRL.ATTACH`` is refused with ``pslverr`` and changes nothing unless port 4 is out of service in its active set (``ACTIVE_CTRL.ENABLE`` of port 4 clear), no commit of port 4 is pending and ``XG_STATUS.IDLE`` is set. A write of the value it holds always completes. The status bits show the XGMII receive side whichever attachment is selected. The three counters count only while ``ATTACH`` is set, wrap, and read zero after core reset. A read returns the events of every cycle before its setup phase.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -838,7 +943,7 @@ Counter registers
      - COUNT
      - RO
      - 0x0
-     - local frames dropped because ``LOCAL_QUOTA`` was reached
+     - local frames dropped because the quota of their source was reached
    * - 0x044
      - TRUNCATED
      - 31:0

@@ -148,13 +148,14 @@ module rsp_bufmgr
   end
   logic unused_taps;
   assign unused_taps = ^{cell_take[3:0], copy_overflow, glb.forget_time, glb.ring_limit,
-                         glb.local_limit, glb.hold_time};
+                         glb.local_limit, glb.hold_time, glb.il0_quota, glb.il1_quota,
+                         glb.xgmii_attach};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADMISSION STATE
   assign init_done = free_init_done && acct_init_done;
   assign room_ok = free_count > CountW'(glb.gen_reserve);
-  assign quota_ok = local_cells < glb.local_quota;
+  assign quota_ok = local_cells < glb.host_quota;
   assign cell_free = free_count != '0;
 
   always_ff @(posedge clk) begin
@@ -165,7 +166,7 @@ module rsp_bufmgr
       local_cells <= local_cells + CountW'(cell_take[4]) + CountW'(cell_take[5]) +
           CountW'(cell_take[6]) - ((rel_valid && rel_ready && rel_local) ?
           CountW'(rel_ncells) : '0);
-      host_room <= init_done && (local_cells + CountW'(MAX_CELLS) <= glb.local_quota) &&
+      host_room <= init_done && (local_cells + CountW'(MAX_CELLS) <= glb.host_quota) &&
           (free_count >= CountW'(glb.gen_reserve) + CountW'(MAX_CELLS));
     end
   end

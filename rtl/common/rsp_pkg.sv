@@ -81,6 +81,20 @@ package rsp_pkg;
   localparam int TX_LEVEL_W = 5;  // fill level of a 16-word FIFO
   typedef logic [TX_LEVEL_W-1:0] tx_level_t;
 
+  // XGMII (port 4 at 10 Gb/s)
+  localparam int XGMII_PORT = 4;
+  localparam int XGMII_W = 64;
+  localparam int XGMII_LANES = 8;
+  localparam logic [7:0] XGMII_IDLE = 8'h07;
+  localparam logic [7:0] XGMII_START = 8'hFB;
+  localparam logic [7:0] XGMII_TERMINATE = 8'hFD;
+  localparam logic [7:0] XGMII_ERROR = 8'hFE;
+  localparam logic [7:0] XGMII_SEQUENCE = 8'h9C;
+  localparam int XGMII_START_DELAY = 16;  // transmit cycles from a timed frame's event to its start
+
+  typedef logic [XGMII_W-1:0] xgmii_data_t;
+  typedef logic [XGMII_LANES-1:0] xgmii_ctrl_t;
+
   // TIME
   localparam int RES_W = 64;  // residence counter, ns * 2^16
   localparam int RES_FRAC_W = 32;  // fraction below the residence counter
@@ -158,11 +172,14 @@ package rsp_pkg;
 
   typedef struct packed {
     logic [AGE_W-1:0]    forget_time;   // duplicate forget time, units of 2^14 core cycles
-    logic [CELL_W:0]     local_quota;   // cells held by local frames at most
+    logic [CELL_W:0]     host_quota;    // cells held by host frames at most
+    logic [CELL_W:0]     il0_quota;     // cells held by frames from port 4 at most
+    logic [CELL_W:0]     il1_quota;     // cells held by frames from port 5 at most
     logic [7:0]          gen_reserve;   // cells kept for the internal generators
     logic [QDEPTH_W-1:0] ring_limit;    // ring entries per egress at most
     logic [QDEPTH_W-1:0] local_limit;   // local entries per egress at most
     logic [HOLD_TIME_W-1:0] hold_time;  // two-step Sync hold, units of 2^HOLD_TICK_W core cycles
+    logic                xgmii_attach;  // port 4 runs on XGMII at 10 Gb/s
   } cfg_glb_t;
 
   // Per GMII port time corrections, ns * 2^16, signed.
@@ -435,6 +452,21 @@ package rsp_pkg;
     logic sup_rx;       // good supervision frame taken from a GMII port
     logic link_tagged;  // good HSR-tagged frame dropped on a RedBox interlink
   } fwd_evt_t;
+
+  // Levels in the core domain
+  typedef struct packed {
+    logic local_fault;   // receive link-fault state is local fault
+    logic remote_fault;  // receive link-fault state is remote fault
+    logic rx_in_reset;
+    logic tx_in_reset;
+  } xmac_status_t;
+
+  // One-cycle pulses in the core domain
+  typedef struct packed {
+    logic local_fault;   // receive link-fault state became local fault
+    logic remote_fault;  // receive link-fault state became remote fault
+    logic tx_drained;    // a frame was discarded while fault or idle was sent
+  } xmac_evt_t;
 
   typedef struct packed {
     logic drop_nocell;

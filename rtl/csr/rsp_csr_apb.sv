@@ -240,7 +240,7 @@ module rsp_csr_apb
             rdata[REG_DOMAIN_ROUND1_LSB] = round[1];
           end
           REG_FORGET_TIME[7:0]: rdata[AGE_W-1:0] = glb.forget_time;
-          REG_LOCAL_QUOTA[7:0]: rdata[CELL_W:0] = glb.local_quota;
+          REG_HOST_QUOTA[7:0]: rdata[CELL_W:0] = glb.host_quota;
           REG_GEN_RESERVE[7:0]: rdata[7:0] = glb.gen_reserve;
           REG_RING_LIMIT[7:0]: rdata[QDEPTH_W-1:0] = glb.ring_limit;
           REG_LOCAL_LIMIT[7:0]: rdata[QDEPTH_W-1:0] = glb.local_limit;
@@ -395,7 +395,10 @@ module rsp_csr_apb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       glb.forget_time <= REG_FORGET_TIME_RESET[AGE_W-1:0];
-      glb.local_quota <= REG_LOCAL_QUOTA_RESET[CELL_W:0];
+      glb.host_quota  <= REG_HOST_QUOTA_RESET[CELL_W:0];
+      glb.il0_quota   <= REG_IL0_QUOTA_RESET[CELL_W:0];
+      glb.il1_quota   <= REG_IL1_QUOTA_RESET[CELL_W:0];
+      glb.xgmii_attach <= REG_XG_CTRL_RESET[REG_XG_CTRL_ATTACH_LSB];
       glb.gen_reserve <= REG_GEN_RESERVE_RESET[7:0];
       glb.ring_limit  <= REG_RING_LIMIT_RESET[QDEPTH_W-1:0];
       glb.local_limit <= REG_LOCAL_LIMIT_RESET[QDEPTH_W-1:0];
@@ -407,9 +410,9 @@ module rsp_csr_apb
           glb.forget_time <=
               AGE_W'(merge(32'(glb.forget_time), REG_FORGET_TIME_WMASK, pwdata, wmask));
         end
-        REG_LOCAL_QUOTA[7:0]: begin
-          glb.local_quota <=
-              (CELL_W + 1)'(merge(32'(glb.local_quota), REG_LOCAL_QUOTA_WMASK, pwdata, wmask));
+        REG_HOST_QUOTA[7:0]: begin
+          glb.host_quota <=
+              (CELL_W + 1)'(merge(32'(glb.host_quota), REG_HOST_QUOTA_WMASK, pwdata, wmask));
         end
         REG_GEN_RESERVE[7:0]: begin
           glb.gen_reserve <= 8'(merge(32'(glb.gen_reserve), REG_GEN_RESERVE_WMASK, pwdata, wmask));

@@ -562,7 +562,7 @@ module rsp_queue
 
   /* verilator lint_off UNUSEDSIGNAL */  // drop FIFO levels, the checker's underflow flag, buffer settings
   logic unused_taps;
-  assign unused_taps = ^{drop_count, rsv_underflow, glb.forget_time, glb.local_quota,
+  assign unused_taps = ^{drop_count, rsv_underflow, glb.forget_time, glb.host_quota, glb.il0_quota, glb.il1_quota, glb.xgmii_attach,
                          glb.gen_reserve};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -175,7 +175,7 @@ module rsp_queue_credit
 
   /* verilator lint_off UNUSEDSIGNAL */  // only the depth limits apply here
   logic unused_glb;
-  assign unused_glb = ^{glb.forget_time, glb.local_quota, glb.gen_reserve, glb.hold_time};
+  assign unused_glb = ^{glb.forget_time, glb.host_quota, glb.il0_quota, glb.il1_quota, glb.xgmii_attach, glb.gen_reserve, glb.hold_time};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,4 +1,4 @@
-// Raspite-HSR switch core: six GMII ports, host stream port and APB registers.
+// Raspite-HSR switch core: six GMII ports, an XGMII for port 4, host stream port and APB registers.
 module rsp_top
   import rsp_pkg::*;
 (
@@ -17,6 +17,16 @@ module rsp_top
     output logic [NUM_GMII-1:0][7:0] gmii_txd,
     output logic [NUM_GMII-1:0]      gmii_tx_en,
     output logic [NUM_GMII-1:0]      gmii_tx_er,
+
+    // XGMII OF PORT 4
+    input  logic                   xgmii_rx_clk,
+    input  logic                   xgmii_rx_rst_n,
+    input  logic [    XGMII_W-1:0] xgmii_rxd,
+    input  logic [XGMII_LANES-1:0] xgmii_rxc,
+    input  logic                   xgmii_tx_clk,
+    input  logic                   xgmii_tx_rst_n,
+    output logic [    XGMII_W-1:0] xgmii_txd,
+    output logic [XGMII_LANES-1:0] xgmii_txc,
 
     // HOST TO SWITCH
     input  logic        s_axis_tvalid,
@@ -54,6 +64,17 @@ module rsp_top
 );
 
   localparam int NumGen = 3;
+
+  // XGMII ATTACHMENT
+  // Idle until the 10 Gb/s MAC is attached.
+  assign xgmii_txd = {XGMII_LANES{XGMII_IDLE}};
+  assign xgmii_txc = '1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_xgmii;
+  assign unused_xgmii = ^{xgmii_rx_clk, xgmii_rx_rst_n, xgmii_rxd, xgmii_rxc, xgmii_tx_clk,
+                          xgmii_tx_rst_n};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PTP record consumers: the step converter, and a place kept for peer delay
   localparam int PtpSinks = 2;

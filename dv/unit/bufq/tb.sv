@@ -583,7 +583,7 @@ module tb;
 
   task automatic defaults();
     glb             = '0;
-    glb.local_quota = 12'(NUM_CELLS);
+    glb.host_quota = 12'(NUM_CELLS);
     glb.gen_reserve = 8'd16;
     glb.ring_limit  = 12'd1024;
     glb.local_limit = 12'd512;
@@ -887,7 +887,7 @@ module tb;
     set_ready(0);
     set_gap(0, 0);
     long_pct              = 50;
-    glb.local_quota       = 12'd200;
+    glb.host_quota       = 12'd200;
     glb.gen_reserve       = 8'd100;
     gen_pct               = 30;
     buf_quota             = 0;

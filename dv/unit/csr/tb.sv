@@ -291,7 +291,7 @@ module tb;
     expect_read(REG_VERSION, REG_VERSION_RESET, "VERSION");
     expect_read(REG_STATUS, 32'h0, "STATUS before init");
     expect_read(REG_FORGET_TIME, 32'd9766, "FORGET_TIME reset");
-    expect_read(REG_LOCAL_QUOTA, REG_LOCAL_QUOTA_RESET, "LOCAL_QUOTA reset");
+    expect_read(REG_HOST_QUOTA, REG_HOST_QUOTA_RESET, "HOST_QUOTA reset");
     expect_read(REG_GEN_RESERVE, REG_GEN_RESERVE_RESET, "GEN_RESERVE reset");
     expect_read(REG_RING_LIMIT, REG_RING_LIMIT_RESET, "RING_LIMIT reset");
     expect_read(REG_LOCAL_LIMIT, REG_LOCAL_LIMIT_RESET, "LOCAL_LIMIT reset");
@@ -314,7 +314,7 @@ module tb;
     logic [15:0] addrs[$];
     logic [31:0] masks[$];
     logic [31:0] shadow[$];
-    addrs = '{REG_FORGET_TIME, REG_LOCAL_QUOTA, REG_GEN_RESERVE, REG_RING_LIMIT, REG_LOCAL_LIMIT,
+    addrs = '{REG_FORGET_TIME, REG_HOST_QUOTA, REG_GEN_RESERVE, REG_RING_LIMIT, REG_LOCAL_LIMIT,
               REG_IRQ_MASK, BLK_TIME_BASE + REG_SET_SEC_HI, BLK_TIME_BASE + REG_SET_SEC_LO,
               BLK_TIME_BASE + REG_SET_NS, BLK_TIME_BASE + REG_FREQ_ADJ,
               BLK_TIME_BASE + REG_SLEW_OFFSET, BLK_TIME_BASE + REG_SLEW_RATE,
