@@ -1,7 +1,7 @@
 Raspite-HSR interface specification
 ===================================
 
-Raspite-HSR is a switch core with seven ports. Ports 0 to 5 are GMII ports and port 6 is the host. The GMII ports form two pairs with an interlink each:
+Raspite-HSR is a switch core with seven ports. Ports 0 to 5 are GMII ports, port 4 can be attached to an XGMII at 10 Gb/s instead, and port 6 is the host. The GMII ports form two pairs with an interlink each:
 
 .. list-table::
    :header-rows: 1
@@ -55,6 +55,14 @@ Clocks and resets
      - ``gmii_tx_clk[p]``, 125 MHz, within ±100 ppm
      - ``gmii_tx_rst_n[p]``
      - byte unpacking, preamble, FCS generation
+   * - XGMII receive
+     - ``xgmii_rx_clk``, 156.25 MHz from the PHY, within ±100 ppm
+     - ``xgmii_rx_rst_n``
+     - lane alignment, link-fault detection, FCS check of port 4 at 10 Gb/s
+   * - XGMII transmit
+     - ``xgmii_tx_clk``, 156.25 MHz, within ±100 ppm
+     - ``xgmii_tx_rst_n``
+     - start lanes, idle count, fault sequences, FCS generation of port 4 at 10 Gb/s
 
 Every reset is synchronous to its clock and active low. The integrator asserts each reset for at least four cycles of its own clock and releases it synchronously. Any reset may be asserted alone at any time.
 
@@ -71,6 +79,9 @@ Port transmit reset
   ``gmii_tx_en`` and ``gmii_tx_er`` are low. A frame being transmitted is cut. While the transmit domain is in reset, frames queued for the port are taken from the queue and discarded, so the buffer never fills behind a port in reset. The first frame started after the reset ends is sent whole.
 
   ``TX_RESET_DROP`` counts every frame that the core hands to the port and that the port does not finish because of a transmit reset: the frame cut on the wire, frames whole or in part in the port's transmit FIFO, and frames taken from the queue and discarded during the reset. The core counts a frame as handed over when its first word enters the transmit FIFO and as finished when the port reports the end of its FCS. At a transmit reset every frame handed over and not yet finished counts once, within 40 core cycles after the core sees the reset. So every frame handed to the port counts exactly once in ``TX_FRAMES`` or ``TX_RESET_DROP``. A frame whose FCS ended on the wire within 100 ns before the reset was asserted may be counted in either.
+
+XGMII receive and transmit resets
+  They follow the port receive and port transmit reset rules above, for port 4 while ``XG_CTRL.ATTACH`` is set, with ``xgmii_rx_clk`` and ``xgmii_tx_clk`` in place of the GMII clocks. During a transmit reset ``xgmii_txd`` and ``xgmii_txc`` carry idle characters in every lane. A reset of the unselected MAC's domains changes nothing that the core sees. ``XG_STATUS.RX_IN_RESET`` and ``XG_STATUS.TX_IN_RESET`` show each reset as the core sees it, and a receive reset returns the link-fault state to OK.
 
 Top-level ports
 ---------------
@@ -143,6 +154,46 @@ Top-level ports
      - 6
      - ``gmii_tx_clk[p]``
      - transmit error, never asserted
+   * - ``xgmii_rx_clk``
+     - in
+     - 1
+     - 
+     - XGMII receive clock of port 4
+   * - ``xgmii_rx_rst_n``
+     - in
+     - 1
+     - ``xgmii_rx_clk``
+     - XGMII receive reset
+   * - ``xgmii_rxd``
+     - in
+     - 64
+     - ``xgmii_rx_clk``
+     - receive data, lane k in bits 8k+7:8k
+   * - ``xgmii_rxc``
+     - in
+     - 8
+     - ``xgmii_rx_clk``
+     - receive control, bit k for lane k
+   * - ``xgmii_tx_clk``
+     - in
+     - 1
+     - 
+     - XGMII transmit clock of port 4
+   * - ``xgmii_tx_rst_n``
+     - in
+     - 1
+     - ``xgmii_tx_clk``
+     - XGMII transmit reset
+   * - ``xgmii_txd``
+     - out
+     - 64
+     - ``xgmii_tx_clk``
+     - transmit data, lane k in bits 8k+7:8k
+   * - ``xgmii_txc``
+     - out
+     - 8
+     - ``xgmii_tx_clk``
+     - transmit control, bit k for lane k
    * - ``s_axis_*``
      - in
      - 64 data
@@ -207,7 +258,7 @@ A frame starts with any number of preamble bytes (0x55) followed by the SFD (0xD
 
 A good frame counts ``RX_GOOD``. An errored frame is never delivered to the host or an interlink and never sent store-and-forward. A cut-through copy of it that has already started leaves with the complement of its correct FCS.
 
-A frame that finds no free buffer cell at its start, or that would take a local frame over ``LOCAL_QUOTA``, is dropped whole and counted in ``DROP_NOCELL`` or ``DROP_QUOTA``. A frame that runs out of cells part way is cut at its last stored word, counted in ``TRUNCATED`` and handled as errored in every respect.
+A frame that finds no free buffer cell at its start, or a local frame that finds its source at its quota, is dropped whole and counted in ``DROP_NOCELL`` or ``DROP_QUOTA`` (section Local quotas). A frame that runs out of cells part way is cut at its last stored word, counted in ``TRUNCATED`` and handled as errored in every respect.
 
 Transmit
 ~~~~~~~~
@@ -223,6 +274,87 @@ Time counters
 ~~~~~~~~~~~~~
 
 The residence counter counts ns x 2^16 and advances by 2.5 ns x (1 + ``FREQ_ADJ`` x 2^-40) every core cycle. It is never stepped or slewed. The PTP time (48-bit seconds, 32-bit nanoseconds) advances at the same rate plus a slew. It is stepped only by a software set, and a phase correction is a slew that changes time by at most ``SLEW_RATE`` x 2^-16 of the elapsed time, so time never moves backwards. Both counters read zero in the first cycle after core reset ends and advance from then on. ``TIME_SNAP`` samples both counters in one cycle. ``pps`` rises when the PTP time crosses a whole second. ``sample_pulse`` rises at every whole multiple of ``SAMPLE_PERIOD`` ns after the second. Both stay high for ``PULSE_WIDTH`` ns.
+
+XGMII port
+----------
+
+Port 4 has a second attachment, an XGMII at 10 Gb/s. ``XG_CTRL.ATTACH`` selects which of its two MACs is port 4. The core sees port 4 as one port whichever is selected, with the same counters, shadow set, queues and PTP handling. The XGMII carries eight lanes a cycle at 156.25 MHz, single data rate, lane 0 first on the wire. A lane with its control bit set holds a control character:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Character
+     - Code
+     - Use
+   * - Idle
+     - 0x07
+     - between frames
+   * - Start
+     - 0xFB
+     - first byte of the preamble, in lane 0 or lane 4
+   * - Terminate
+     - 0xFD
+     - first lane after the FCS
+   * - Error
+     - 0xFE
+     - marks a bad lane
+   * - Sequence
+     - 0x9C
+     - in lane 0 or lane 4, followed by three data lanes, carries a link fault
+
+Attachment
+~~~~~~~~~~
+
+``XG_CTRL.ATTACH`` is static configuration outside the shadow sets. A write that changes it completes with ``pslverr`` and changes nothing unless port 4 is out of service in its active set, no commit of port 4 is pending and ``XG_STATUS.IDLE`` is set. ``XG_STATUS.IDLE`` is set while neither MAC of port 4 holds any part of a frame between the core and its pins in either direction. A frame counts from the cycle in which its preamble starts on the receive pins, or its first word is handed to the transmit FIFO, to the cycle in which the core has its last word or the port reports its end. An accepted write takes effect in the next core cycle. Frames on other ports are not touched by it.
+
+The unselected MAC takes no frame, counts nothing and drives idle: ``gmii_tx_en`` low for the GMII MAC, idle characters in every lane for the XGMII MAC, also while it receives a link fault. After core reset the GMII MAC is selected.
+
+Receive
+~~~~~~~
+
+A frame starts with a Start character in lane 0 or lane 4, followed by six preamble bytes (0x55) and the SFD (0xD5), and ends at the Terminate character, which may be in any lane. The bytes between the SFD and the Terminate are the frame, its last four the FCS. The frame is realigned so that its first byte is byte 0 of a word, and it is checked and counted as on GMII (section GMII ports, Receive), with two differences:
+
+- any control character other than Terminate inside a frame, including Error and a Sequence, ends the frame as errored and counts ``RX_GMII_ERR``, which on port 4 stands for both kinds of receive error;
+- a Start that is not followed by the six preamble bytes and the SFD starts no frame, and the port waits for the next Start.
+
+Idle may be inserted or deleted between frames in groups of four, as a 10GBASE-R PCS does. The receiver needs no minimum gap beyond one idle lane after the Terminate.
+
+Link fault
+~~~~~~~~~~
+
+A local fault sequence is a Sequence character in lane 0 or lane 4 followed by the data bytes 0x00, 0x00, 0x01 in the next three lanes, and a remote fault sequence ends in 0x02. A column is four lanes, so a word holds two. The receive link-fault state is kept as in the reconciliation sublayer of IEEE 802.3 clause 46:
+
+- It becomes local fault (remote fault) after four fault sequences of that kind within 128 columns with no sequence of the other kind between them, and it changes directly between the two kinds by the same count.
+- It returns to OK after 128 columns without a fault sequence.
+
+``XG_STATUS.LOCAL_FAULT`` and ``REMOTE_FAULT`` show the state, ``XG_LOCAL_FAULTS`` and ``XG_REMOTE_FAULTS`` count the entries into each, and ``IRQ_STATUS.LINK_FAULT`` is set by every change of either bit. While the state is local fault the transmitter sends remote fault sequences in every column, and while it is remote fault it sends idle. A frame being received when a fault sequence arrives ends as errored.
+
+Transmit
+~~~~~~~~
+
+Every frame starts with a Start character in lane 0 or lane 4, six preamble bytes and the SFD, and ends with its regenerated FCS and a Terminate. The gap between frames follows the deficit idle count of IEEE 802.3 clause 46: it is 12 bytes on average over any run of frames, never less than 9 bytes from the Terminate to the next Start, and never more than 15. A frame known to be errored (a cut-through copy of an errored frame, a frame cut by a reset, or a FIFO underrun) ends with the complement of the correct FCS of the bytes sent. Underruns count ``TX_UNDERRUN``.
+
+While the transmitter sends fault sequences or idle because of the link-fault state, it drains instead of sending: each frame that reaches it is discarded whole at line rate, taking the time it would have taken on the wire with its preamble and an average gap. It counts ``XG_TX_DRAINED`` and not ``TX_FRAMES``, and it raises its transmit timestamp and end as if it had been sent, so the transparent clock and peer delay keep their pairing of frames and timestamps, and the queue of port 4 empties at line rate. A frame on the wire when the fault state begins is cut with no Terminate, the rest of it is drained, and it counts in ``XG_TX_DRAINED`` only. Frames are sent again from the next frame boundary after the state returns to OK.
+
+Timestamps
+~~~~~~~~~~
+
+The receive timestamp of a frame is the time of the rising edge of ``xgmii_rx_clk`` at which the MAC samples the word holding the SFD, plus 0.8 ns times the SFD's lane, minus ``RX_LATENCY``. The transmit timestamp is the time of the rising edge of ``xgmii_tx_clk`` at which the MAC drives the word holding the SFD, plus 0.8 ns times the SFD's lane, plus ``TX_LATENCY``. The SFD is seven lanes after the Start, so a Start in lane 0 puts the SFD in lane 7 of the same word, and a Start in lane 4 puts it in lane 3 of the next word. The bounds are those of the GMII timestamps: within ±1.25 ns of the reference point in the residence counter in simulation.
+
+Timed start
+~~~~~~~~~~~
+
+A frame whose correctionField the transparent clock rewrites (a forwarded or converted Sync, a Pdelay_Resp, a generator Sync) is started at a fixed delay. When such a frame is ready, the MAC takes its transmit timestamp with the lane that the Start will have and places the Start exactly 16 transmit cycles (``XGMII_START_DELAY``, 102.4 ns) later, sending idle meanwhile. Other frames start as soon as their gap allows. So a rewritten frame leaves at most 102.4 ns plus one gap later than it would otherwise, and never with a bad FCS because its correctionField was late.
+
+Speed
+~~~~~
+
+At 10 Gb/s port 4 receives and sends at line rate at every frame length from 64 to 1,522 bytes while the GMII ports run at line rate. A frame for port 4 is passed to its egress path only when the whole frame has been read from the buffer, so it is never sent cut-through and never underruns. A ring frame queued for port 4 waits behind at most one local frame on the wire and one frame already read for port 4.
+
+Local quotas
+------------
+
+Each local source has its own quota of buffer cells: the host (``HOST_QUOTA``), interlink 0 on port 4 (``IL0_QUOTA``) and interlink 1 on port 5 (``IL1_QUOTA``). The cells of a frame count against the quota of its ingress port from its first cell until it is released. A frame from a local source whose count has reached its quota at the frame's start is dropped whole and counted in ``DROP_QUOTA`` of its ingress port, and the host waits instead (``s_axis_tready`` low) while its count is within 13 cells of ``HOST_QUOTA``. A source never takes cells from another source's quota, so a flood from port 4 towards a 1 Gb/s ring never stops the host or port 5. Generator frames take cells from ``GEN_RESERVE``, outside all three quotas. A quota written below the cells its source already holds takes effect for the next frame start of that source.
 
 Host stream port
 ----------------
@@ -244,7 +376,7 @@ A frame is the bytes from the destination address to the end of the payload, wit
    * - others
      - the frame is discarded and counted in ``ERRORED`` of port 6
 
-``TUSER`` high on the last beat discards the frame. A frame shorter than 14 bytes or longer than 1,518 bytes is discarded and counted. Frames shorter than the minimum are padded with zero bytes on the wire. Host frames are store-and-forward and are never dropped for lack of buffer space. At a frame start ``s_axis_tready`` stays low until the buffer can hold a maximum-size frame under the local quota, and it is low in core reset and during the init phase.
+``TUSER`` high on the last beat discards the frame. A frame shorter than 14 bytes or longer than 1,518 bytes is discarded and counted. Frames shorter than the minimum are padded with zero bytes on the wire. Host frames are store-and-forward and are never dropped for lack of buffer space. At a frame start ``s_axis_tready`` stays low until the buffer can hold a maximum-size frame under ``HOST_QUOTA`` (section Local quotas), and it is low in core reset and during the init phase.
 
 Switch to host (``m_axis``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -875,6 +1007,20 @@ Where requests meet
      - the exchange keeps the identity of its Pdelay_Req until the next tick
    * - second matching Pdelay_Resp and the tick that ends its exchange in one cycle
      - the response is ignored and counts nowhere
+   * - ``XG_CTRL`` write changing ``ATTACH`` while port 4 is in service, has a commit pending, or either MAC of port 4 holds a frame
+     - the write is refused with ``PSLVERR`` and nothing changes
+   * - accepted ``XG_CTRL`` write while frames run on other ports
+     - port 4 changes attachment in the next cycle, the other ports are not touched
+   * - ``COMMIT`` of port 4 while a frame is being received on the XGMII
+     - as on GMII, the frame finishes under its old set and the port adopts the new set at the frame's end
+   * - receive link fault begins while a frame is being received
+     - the frame ends as errored (``RX_GMII_ERR``)
+   * - transmit fault state begins while a frame is on the wire
+     - the frame is cut with no Terminate, the rest is drained, and it counts in ``XG_TX_DRAINED``
+   * - transmit fault state ends while a frame is being drained
+     - the frame is drained to its end and the next frame is sent
+   * - XGMII receive or transmit reset alone
+     - as a port receive or transmit reset of port 4 (section Clocks and resets), other domains are not touched
 
 Ordinary clock
 --------------
@@ -923,4 +1069,10 @@ Targets
    * - correctionField of a forwarded Sync
      - within ±5 ns of the true residence time, port clocks within ±100 ppm
    * - receive and transmit timestamps in simulation
-     - within ±1.25 ns of the SFD edge
+     - within ±1.25 ns of the SFD edge (of the reference point on the XGMII)
+   * - port 4 at 10 Gb/s with the GMII ports at line rate
+     - line rate both ways at every length from 64 to 1,522 bytes, nothing admitted is lost, no underrun
+   * - correctionField across the 10 Gb/s interlink
+     - within ±5 ns of the true residence time in both directions, port clocks within ±100 ppm
+   * - link delay on the 10 Gb/s link
+     - within ±2.5 ns of the cable delay
