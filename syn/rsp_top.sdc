@@ -4,6 +4,7 @@ set core_period 2500
 set gmii_period 8000
 set num_gmii 6
 set gmii_width 8
+set xgmii_period 6400
 
 # CLOCKS
 create_clock -name clk -period $core_period [get_ports clk]
@@ -11,6 +12,8 @@ for {set port 0} {$port < $num_gmii} {incr port} {
   create_clock -name gmii_rx_clk_$port -period $gmii_period [get_ports "gmii_rx_clk\[$port\]"]
   create_clock -name gmii_tx_clk_$port -period $gmii_period [get_ports "gmii_tx_clk\[$port\]"]
 }
+create_clock -name xgmii_rx_clk -period $xgmii_period [get_ports xgmii_rx_clk]
+create_clock -name xgmii_tx_clk -period $xgmii_period [get_ports xgmii_tx_clk]
 set_clock_uncertainty -setup 50 [all_clocks]
 # A hold check compares two edges of one clock cycle, so period jitter does not enter it and only the clock-tree skew margin is kept.
 set_clock_uncertainty -hold 20 [all_clocks]
@@ -19,17 +22,19 @@ set_clock_uncertainty -hold 20 [all_clocks]
 # Data passes between a port clock and the core only through the gray-coded FIFO
 # and the synchronizer wrappers, and no logic joins two port clocks.
 set crossing_limit 2000
+set port_clocks [list xgmii_rx_clk xgmii_tx_clk]
 for {set port 0} {$port < $num_gmii} {incr port} {
-  foreach port_clock [list gmii_rx_clk_$port gmii_tx_clk_$port] {
-    # Below one core period, so gray pointer bits and synchronizer inputs land within one period of either clock.
-    set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks clk] -to [get_clocks $port_clock]
-    # As above, in the other direction.
-    set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks $port_clock] -to [get_clocks clk]
-    # The clocks have no phase relation, so the first synchronizer stage has no hold to meet.
-    set_false_path -hold -from [get_clocks clk] -to [get_clocks $port_clock]
-    # As above, in the other direction.
-    set_false_path -hold -from [get_clocks $port_clock] -to [get_clocks clk]
-  }
+  lappend port_clocks gmii_rx_clk_$port gmii_tx_clk_$port
+}
+foreach port_clock $port_clocks {
+  # Below one core period, so gray pointer bits and synchronizer inputs land within one period of either clock.
+  set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks clk] -to [get_clocks $port_clock]
+  # As above, in the other direction.
+  set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks $port_clock] -to [get_clocks clk]
+  # The clocks have no phase relation, so the first synchronizer stage has no hold to meet.
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks $port_clock]
+  # As above, in the other direction.
+  set_false_path -hold -from [get_clocks $port_clock] -to [get_clocks clk]
 }
 
 # CORE PORTS
@@ -68,3 +73,14 @@ for {set port 0} {$port < $num_gmii} {incr port} {
   set_input_delay -clock gmii_tx_clk_$port -max 3000 $tx_reset
   set_input_delay -clock gmii_tx_clk_$port -min 500 $tx_reset
 }
+
+# XGMII PORTS
+# Same share of the period as the GMII pins.
+set xgmii_inputs [get_ports {xgmii_rxd[*] xgmii_rxc[*] xgmii_rx_rst_n}]
+set_input_delay -clock xgmii_rx_clk -max 2400 $xgmii_inputs
+set_input_delay -clock xgmii_rx_clk -min 400 $xgmii_inputs
+set xgmii_outputs [get_ports {xgmii_txd[*] xgmii_txc[*]}]
+set_output_delay -clock xgmii_tx_clk -max 2400 $xgmii_outputs
+set_output_delay -clock xgmii_tx_clk -min -400 $xgmii_outputs
+set_input_delay -clock xgmii_tx_clk -max 2400 [get_ports xgmii_tx_rst_n]
+set_input_delay -clock xgmii_tx_clk -min 400 [get_ports xgmii_tx_rst_n]

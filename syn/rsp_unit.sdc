@@ -2,10 +2,12 @@
 
 set core_period 2500
 set gmii_period 8000
+set xgmii_period 6400
 
 # CLOCKS
 set unit_clocks {}
-foreach {name period} [list clk $core_period gmii_rx_clk $gmii_period gmii_tx_clk $gmii_period] {
+foreach {name period} [list clk $core_period gmii_rx_clk $gmii_period gmii_tx_clk $gmii_period \
+    xgmii_rx_clk $xgmii_period xgmii_tx_clk $xgmii_period] {
   if {[llength [get_ports -quiet $name]] > 0} {
     create_clock -name $name -period $period [get_ports $name]
     lappend unit_clocks $name
@@ -17,7 +19,7 @@ set_clock_uncertainty -hold 20 [all_clocks]
 
 # CLOCK CROSSINGS
 set crossing_limit 2000
-foreach port_clock [lsearch -all -inline $unit_clocks gmii_*] {
+foreach port_clock [lsearch -all -inline -regexp $unit_clocks {^x?gmii_}] {
   # Below one core period, so gray pointer bits and synchronizer inputs land within one period of either clock.
   set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks clk] -to [get_clocks $port_clock]
   # As above, in the other direction.
@@ -46,6 +48,24 @@ if {[llength $tx_reset] > 0} {
   set_input_delay -clock gmii_tx_clk -min 500 $tx_reset
 }
 
+# XGMII PORTS
+# Same share of the period as the GMII pins.
+set xgmii_inputs [get_ports -quiet {xgmii_rxd* xgmii_rxc* xgmii_rx_rst_n}]
+if {[llength $xgmii_inputs] > 0} {
+  set_input_delay -clock xgmii_rx_clk -max 2400 $xgmii_inputs
+  set_input_delay -clock xgmii_rx_clk -min 400 $xgmii_inputs
+}
+set xgmii_outputs [get_ports -quiet {xgmii_txd* xgmii_txc*}]
+if {[llength $xgmii_outputs] > 0} {
+  set_output_delay -clock xgmii_tx_clk -max 2400 $xgmii_outputs
+  set_output_delay -clock xgmii_tx_clk -min -400 $xgmii_outputs
+}
+set xgmii_tx_reset [get_ports -quiet xgmii_tx_rst_n]
+if {[llength $xgmii_tx_reset] > 0} {
+  set_input_delay -clock xgmii_tx_clk -max 2400 $xgmii_tx_reset
+  set_input_delay -clock xgmii_tx_clk -min 400 $xgmii_tx_reset
+}
+
 # CORE PORTS
 # Every other port meets a register of a neighbouring unit, which is given 40 % of
 # the period for its logic and wires and at least 4 % of its own delay.
@@ -54,13 +74,13 @@ set border_min [expr {0.04 * $core_period}]
 set core_inputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {$name ni $unit_clocks && ![string match gmii_* $name]} {
+  if {$name ni $unit_clocks && ![regexp {^x?gmii_} $name]} {
     lappend core_inputs $port
   }
 }
 set core_outputs {}
 foreach port [all_outputs] {
-  if {![string match gmii_* [get_full_name $port]]} {
+  if {![regexp {^x?gmii_} [get_full_name $port]]} {
     lappend core_outputs $port
   }
 }
