@@ -67,6 +67,9 @@ Ports
    * - ``rx_in_reset``, ``tx_in_reset``
      - core
      - each side's reset state through a two-flop synchronizer, low for two cycles after a core reset
+   * - ``idle``
+     - core
+     - registered level, high when the MAC holds no frame between the core and the wire in either direction
 
 Receive
 -------
@@ -163,6 +166,19 @@ The core side also gives ``tx_level``, the number of words the transmit FIFO hol
 ``tx_evt`` reports ``frame`` for every frame that reaches its FCS, ``errored`` for those with a complemented FCS, and ``underrun``. A frame cut by a core reset reports neither ``frame`` nor ``errored``, because its end would reach counters that the reset has just cleared. The events cross through toggle synchronizers and are delayed one core cycle.
 
 ``reset_drop`` counts the frames that a transmit reset keeps from finishing, and is raised on the core side. A frame is pending from the cycle its sof word enters the FIFO until its ``frame`` event. The first cycle of a flush moves every pending frame to a lost count, and a sof word taken from ``tx_i`` and dropped while ``tx_in_reset`` is high adds one more. The lost count gives one ``reset_drop`` per cycle until it is empty. Since ``frame`` events are dropped during the flush, a frame whose FCS ended just before the reset counts as lost instead, and every frame taken from ``tx_i`` since the last core reset counts once in ``frame`` or ``reset_drop``. Both counts are five bits wide, enough for 16 one-word frames in the FIFO, two in the stage and one on the wire. The bound checker asserts that neither count overflows, that no ``frame`` event finds nothing pending, and that the lost count is empty within 40 cycles of the flush.
+
+Idle state
+----------
+
+``idle`` is high when all of these hold:
+
+- ``rx_open`` has been low for 96 core cycles (240 ns);
+- the receive FIFO is empty, no word waits on ``rx_o`` and no frame is open there;
+- the transmit input register and FIFO are empty, ``tx_pending`` is zero and no lost frame is still being counted.
+
+It is registered once and is low during core reset and for 97 cycles after it. Every instance drives it, and the top uses only that of port 4, where it gates a change of ``XG_CTRL.ATTACH``.
+
+The wait on ``rx_open`` is there because a frame on the receive pins is seen only when its first word reaches the FIFO, up to about 20 port cycles (160 ns) after its preamble began. A frame whose preamble started just before ``rx_open`` fell is still taken, and without the wait the MAC could report idle before that frame appears.
 
 Resets
 ------

@@ -32,7 +32,8 @@ module rsp_mac
     output mac_tx_evt_t            tx_evt,
     output logic                   rx_in_reset,
     output logic                   tx_in_reset,
-    output tx_level_t              tx_level
+    output tx_level_t              tx_level,
+    output logic                   idle
 );
 
   ts_t now;
@@ -435,5 +436,44 @@ module rsp_mac
       .ts_valid   (tx_ts_o.valid),
       .ts         (tx_ts_o.ts)
   );
+
+  // IDLE
+  // A frame on the receive pins shows up only when its first word reaches the FIFO, up to about
+  // 20 port cycles after its preamble began. Idle therefore also waits until rx_open has been low
+  // for 96 core cycles (240 ns), so a frame that slipped in as the port closed is always seen.
+  localparam int ClosedWait = 96;
+  localparam int ClosedW = $clog2(ClosedWait + 1);
+
+  logic               rx_frame_open;
+  logic [ClosedW-1:0] closed_cycles;
+  logic               idle_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_frame_open <= 1'b0;
+    end else if (rx_o.valid && rx_o.ready) begin
+      rx_frame_open <= !rx_o.word.eof;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rx_open) begin
+      closed_cycles <= '0;
+    end else if (closed_cycles != ClosedW'(ClosedWait)) begin
+      closed_cycles <= closed_cycles + 1'b1;
+    end
+  end
+
+  assign idle_next = closed_cycles == ClosedW'(ClosedWait) && !rx_frame_open && !rx_o.valid &&
+      !rx_rd_valid && !tx_in_valid && !tx_frame_open && tx_wr_level == '0 && tx_pending == '0 &&
+      tx_lost == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle <= 1'b0;
+    end else begin
+      idle <= idle_next;
+    end
+  end
 
 endmodule

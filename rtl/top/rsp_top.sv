@@ -122,6 +122,7 @@ module rsp_top
   step_evt_t                             step_evt         [NUM_PORTS];
   logic            [ NUM_GMII-1:0]       rx_in_reset;
   logic            [ NUM_GMII-1:0]       tx_in_reset;
+  logic            [ NUM_GMII-1:0]       mac_idle;
   logic            [NUM_PORTS-1:0]       classifier_busy;
   logic            [NUM_PORTS-1:0][ 1:0] inflight;
   logic            [NUM_PORTS-1:0]       port_up;
@@ -243,7 +244,8 @@ module rsp_top
         .tx_evt       (mac_tx_evt[port]),
         .rx_in_reset  (rx_in_reset[port]),
         .tx_in_reset  (tx_in_reset[port]),
-        .tx_level     (mac_tx_level[port])
+        .tx_level     (mac_tx_level[port]),
+        .idle         (mac_idle[port])
     );
 
     rsp_tc #(
@@ -258,6 +260,11 @@ module rsp_top
         .req_ts_o(req_sent[port])
     );
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the idle state is used once port 4 has two MACs
+  logic unused_idle;
+  assign unused_idle = ^mac_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CLOCK IDENTITY
   // One register feeds all four PTP units, so a commit reaches them in the same cycle.
