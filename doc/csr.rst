@@ -17,6 +17,8 @@ Structure
      - shadow sets, both active sets per port, pending and retiring state, epochs and sweep requests
    * - ``rsp_csr_proxy``
      - proxy node table registers: forget time, entry index, clear strobes, the entry view and the learn-miss and overflow counters
+   * - ``rsp_csr_xg``
+     - XGMII registers (0x0200 to 0x02FF): the attachment change rule, ``XG_STATUS``, the three link counters in flops and the ``LINK_FAULT`` event
    * - ``rsp_csr_sup``
      - supervision registers (0x5000 to 0x50FF): generator settings out as ``sup_cfg``, the host delivery mask out as ``cfg.sup_to_host``, and the sent and late counters in flops
    * - ``rsp_csr_counters``
@@ -28,7 +30,7 @@ Structure
    * - ``rsp_csr_pkg``
      - packing of a configuration set into ``PORT_CTRL`` and the address words
    * - ``rsp_csr_chk``
-     - bound assertions (APB timing, copy only when idle and retired, sweep handshake, epochs at round end, clock identity changed only by ``CLOCK_COMMIT``)
+     - bound assertions (APB timing, copy only when idle and retired, sweep handshake, epochs at round end, clock identity changed only by ``CLOCK_COMMIT``, the attachment change rule)
 
 APB timing
 ----------
@@ -45,6 +47,21 @@ PTP units
 ``rsp_csr_clock`` also holds the clock identity pair. A ``CLOCK_COMMIT`` write copies both shadow words into the active register at the end of its setup cycle, and the top registers the node's identity from that register, or from port 0's node address while it is zero, once more. Peer delay, the best-master unit, the generator and the servo all take that one register, so they change identity in the same cycle, two cycles after the setup cycle of the commit.
 
 ``cfg.tport[p].link_delay`` is no longer the ``LINK_DELAY`` register itself. ``rsp_csr_ptp`` registers, per GMII port, the measured link delay when it is valid and ``PD_CTRL.OVERRIDE`` of the port is clear, and ``LINK_DELAY`` otherwise. A write of ``LINK_DELAY`` therefore reaches the rewriters one cycle later than before, two cycles after its access phase, inside the five cycles the register table allows.
+
+Attachment of port 4
+--------------------
+
+``XG_CTRL.ATTACH`` is held in ``glb.xgmii_attach`` beside the other global settings, but it is decoded in ``rsp_csr_xg``. It is static configuration outside the shadow sets, and the top switches port 4 between its GMII MAC and its XGMII MAC on it. A write that would change it is refused with ``pslverr`` unless all of these hold in the setup cycle:
+
+- ``ENABLE`` is clear in the active set of port 4;
+- no commit of port 4 is pending;
+- ``XG_STATUS.IDLE`` is set, that is both MACs of port 4 report ``idle``.
+
+The refusal takes the same path as the refused shadow write, so a refused write changes nothing and the access still completes in the first access cycle. A write of the value already held, or a write without the strobe of byte 0, is never refused. The checker asserts that ``ATTACH`` changes only after a write that met the rule, that such a write is taken, and that any other change request ends with ``pslverr``.
+
+We take ``IDLE`` from the MACs rather than from the queues, because a frame can still sit in a crossing FIFO after the port's queue is empty. The ``idle`` output of each MAC waits until ``rx_open`` has been low for 96 cycles (Port MAC note, section Idle state), so a software sequence that disables the port and writes ``ATTACH`` straight after the commit is refused until then and has to retry.
+
+``XG_STATUS`` shows the fault states and reset levels of the XGMII MAC whichever attachment is selected. ``IRQ_STATUS.LINK_FAULT`` is raised in the cycle after either fault bit differs from its value one cycle before, whatever ``ATTACH`` holds. The three counters are ``rsp_event_counter`` instances whose increment is the event of the XGMII MAC ANDed with ``ATTACH``, so they count nothing while port 4 runs on GMII.
 
 Commit
 ------
@@ -79,7 +96,7 @@ Decisions where the specification was silent
 - ``COMMIT_DONE`` is raised when the ``COMMIT`` mask falls to zero, not per port.
 - Counters of port 6 come from ``rsp_host``: ``RX_GOOD``, ``RX_RUNT``, ``RX_OVERSIZE``, ``RX_GMII_ERR`` (TUSER discards) and ``TX_FRAMES``.
 - ``TABLE_EVICT`` is one global counter, so it is a 32-bit register rather than a word of the counter RAM. Like the other counters, a read returns the evictions of every cycle before its setup phase.
-- ``PORT_STATUS`` reads the synchronized ``rx_in_reset`` and ``tx_in_reset`` of the MAC as they are. Port 6 has no such register and answers with ``pslverr``, as for the time corrections.
+- ``PORT_STATUS`` reads the synchronized ``rx_in_reset`` and ``tx_in_reset`` of the MAC as they are. Port 6 has no such register and answers with ``pslverr``, as for the time corrections. For port 4 it shows the MAC selected by ``XG_CTRL.ATTACH``.
 
 Ports
 -----
@@ -129,6 +146,15 @@ Ports
    * - ``rx_in_reset[6]``, ``tx_in_reset[6]``
      - in
      - reset state of each GMII clock domain, synchronized by the MAC
+   * - ``xg_idle``
+     - in
+     - both MACs of port 4 hold no frame
+   * - ``xg_status``
+     - in
+     - fault states and reset levels of the XGMII MAC, core-domain levels
+   * - ``xg_evt``
+     - in
+     - one-cycle fault entry and drained-frame events of the XGMII MAC
    * - ``clock_id``
      - out
      - active clock identity pair, registered, zero while port 0's node address stands for it
@@ -141,15 +167,17 @@ Verification
 
 The unit testbench (``dv/unit/csr``) runs in the simulator and in Verilator with the checker bound. It checks reset values and the first access after reset, 200 random RW writes with random strobes against a model, 16 error addresses, interrupts, the time set pulse and the snapshot cycle, commit while busy, the refused shadow write, retirement on the host port and a ring port, an epoch round with a late joiner and a port named again during the round, a QuadBox round in both domains, a ``COMMIT`` write that meets a round copy, the clock identity pair (shadow writes that leave ``clock_id`` alone, and ``CLOCK_COMMIT`` followed cycle by cycle), and 760 counter reads against an event model at 30 %, 60 % and 100 % event rates. The wrap is reached by preloading one counter word in the RAM to 0xFFFFFFF0. The test ends with a core reset under traffic.
 
+For the XGMII block it checks the reset values of the quotas and the ``XG`` registers, the quotas among the random RW writes, four error addresses in the block, the ``XG_STATUS`` bits, ``LINK_FAULT`` on entry into and exit from each fault state (and none on a reset level change or a steady fault), the three counters holding still while ``ATTACH`` is clear and counting while it is set, and the change rule. An ``ATTACH`` change is refused with ``pslverr`` while the MACs are not idle, while a commit of port 4 is pending and while port 4 is in service, and taken once all three are clear. A write of the held value is taken in every state.
+
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
    * - simulator, seed of the testbench (``make test-only ONLY=unit_csr``)
-     - 3,326 checks passed, no assertion failed
+     - 3,489 checks passed, no assertion failed
    * - Verilator 5.052 with ``--assert`` (``make test-unit-verilator ONLY=unit_csr``)
-     - 3,326 checks passed, no assertion failed
+     - 3,489 checks passed, no assertion failed
    * - lint (Verilator ``-Wall``, slang) through a wrapper that drives the interfaces
      - clean apart from the shared package's unused constants
 

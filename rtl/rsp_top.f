@@ -69,6 +69,7 @@ rtl/pdelay/rsp_pdelay_gen.sv
 rtl/pdelay/rsp_pdelay.sv
 rtl/csr/rsp_csr_proxy.sv
 rtl/csr/rsp_csr_sup.sv
+rtl/csr/rsp_csr_xg.sv
 rtl/csr/rsp_csr_apb.sv
 rtl/csr/rsp_csr_ptp.sv
 rtl/csr/rsp_csr_commit.sv

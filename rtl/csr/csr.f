@@ -8,6 +8,7 @@ rtl/common/rsp_ram_1r1w.sv
 rtl/common/rsp_event_counter.sv
 rtl/csr/rsp_csr_proxy.sv
 rtl/csr/rsp_csr_sup.sv
+rtl/csr/rsp_csr_xg.sv
 rtl/csr/rsp_csr_apb.sv
 rtl/csr/rsp_csr_ptp.sv
 rtl/csr/rsp_csr_commit.sv

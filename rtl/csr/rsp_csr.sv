@@ -47,6 +47,11 @@ module rsp_csr
     input logic [NUM_GMII-1:0] rx_in_reset,
     input logic [NUM_GMII-1:0] tx_in_reset,
 
+    // XGMII OF PORT 4
+    input logic         xg_idle,    // both MACs of port 4 hold no frame
+    input xmac_status_t xg_status,
+    input xmac_evt_t    xg_evt,
+
     // CLOCK UNITS
     output servo_cfg_t             servo_cfg,
     output logic                   servo_from_bmc,
@@ -159,6 +164,9 @@ module rsp_csr
       .rx_in_reset   (rx_in_reset),
       .tx_in_reset   (tx_in_reset),
       .pd_valid      (pdelay_sts.valid),
+      .xg_idle       (xg_idle),
+      .xg_status     (xg_status),
+      .xg_evt        (xg_evt),
       .ptp_we        (ptp_we),
       .ptp_hit       (ptp_hit),
       .ptp_rdata     (ptp_rdata),

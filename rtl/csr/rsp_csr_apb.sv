@@ -62,6 +62,11 @@ module rsp_csr_apb
     input logic [NUM_GMII-1:0] tx_in_reset,
     input logic [NUM_GMII-1:0] pd_valid,
 
+    // XGMII OF PORT 4
+    input logic         xg_idle,
+    input xmac_status_t xg_status,
+    input xmac_evt_t    xg_evt,
+
     // PTP UNIT REGISTERS
     output logic        ptp_we,
     input  logic        ptp_hit,
@@ -78,9 +83,9 @@ module rsp_csr_apb
     output logic irq
 );
 
-  localparam int IrqW = 5;
+  localparam int IrqW = 6;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     AREA_NONE,
     AREA_GLB,
     AREA_TIME,
@@ -88,7 +93,8 @@ module rsp_csr_apb
     AREA_CNT,
     AREA_PTP,
     AREA_PROXY,
-    AREA_SUP
+    AREA_SUP,
+    AREA_XG
   } area_e;
 
   // REQUEST
@@ -106,6 +112,12 @@ module rsp_csr_apb
   logic      [    31:0] proxy_rdata;
   logic                 sup_hit;
   logic      [    31:0] sup_rdata;
+  logic                 xg_hit;
+  logic      [    31:0] xg_rdata;
+  logic                 xg_refused;
+  logic                 xg_attach_we;
+  logic                 xg_attach_next;
+  logic                 xg_link_fault;
 
   // STATE
   logic                 ready_q;
@@ -195,6 +207,8 @@ module rsp_csr_apb
         area = AREA_GLB;
       end else if (paddr[15:8] == BLK_TIME_BASE[15:8]) begin
         area = AREA_TIME;
+      end else if (paddr[15:8] == BLK_XG_BASE[15:8]) begin
+        area = AREA_XG;
       end else if (paddr[15:12] == BLK_PORT_BASE[15:12] && paddr[11:9] == '0 &&
                    paddr[8:6] != 3'd7) begin
         area   = AREA_PORT;
@@ -241,6 +255,8 @@ module rsp_csr_apb
           end
           REG_FORGET_TIME[7:0]: rdata[AGE_W-1:0] = glb.forget_time;
           REG_HOST_QUOTA[7:0]: rdata[CELL_W:0] = glb.host_quota;
+          REG_IL0_QUOTA[7:0]: rdata[CELL_W:0] = glb.il0_quota;
+          REG_IL1_QUOTA[7:0]: rdata[CELL_W:0] = glb.il1_quota;
           REG_GEN_RESERVE[7:0]: rdata[7:0] = glb.gen_reserve;
           REG_RING_LIMIT[7:0]: rdata[QDEPTH_W-1:0] = glb.ring_limit;
           REG_LOCAL_LIMIT[7:0]: rdata[QDEPTH_W-1:0] = glb.local_limit;
@@ -320,14 +336,19 @@ module rsp_csr_apb
         hit   = sup_hit;
         rdata = sup_rdata;
       end
+      AREA_XG: begin
+        hit   = xg_hit;
+        rdata = xg_rdata;
+      end
       default:  hit = 1'b0;
     endcase
   end
 
-  // A shadow write to a port with a pending commit is refused.
-  assign refused = pwrite && area == AREA_PORT && pending_at &&
+  // A shadow write to a port with a pending commit is refused, and so is an attachment change
+  // while port 4 is in service.
+  assign refused = (pwrite && area == AREA_PORT && pending_at &&
       (offset == REG_PORT_CTRL[7:0] || offset == REG_NODE_ADDR_HI[7:0] ||
-       offset == REG_NODE_ADDR_LO[7:0]);
+       offset == REG_NODE_ADDR_LO[7:0])) || xg_refused;
 
   // RESPONSE
   always_ff @(posedge clk) begin
@@ -404,6 +425,8 @@ module rsp_csr_apb
       glb.local_limit <= REG_LOCAL_LIMIT_RESET[QDEPTH_W-1:0];
       glb.hold_time   <= REG_HOLD_TIME_RESET[HOLD_TIME_W-1:0];
       irq_mask        <= REG_IRQ_MASK_RESET[IrqW-1:0];
+    end else if (xg_attach_we) begin
+      glb.xgmii_attach <= xg_attach_next;
     end else if (write && area == AREA_GLB) begin
       unique case (offset)
         REG_FORGET_TIME[7:0]: begin
@@ -413,6 +436,14 @@ module rsp_csr_apb
         REG_HOST_QUOTA[7:0]: begin
           glb.host_quota <=
               (CELL_W + 1)'(merge(32'(glb.host_quota), REG_HOST_QUOTA_WMASK, pwdata, wmask));
+        end
+        REG_IL0_QUOTA[7:0]: begin
+          glb.il0_quota <=
+              (CELL_W + 1)'(merge(32'(glb.il0_quota), REG_IL0_QUOTA_WMASK, pwdata, wmask));
+        end
+        REG_IL1_QUOTA[7:0]: begin
+          glb.il1_quota <=
+              (CELL_W + 1)'(merge(32'(glb.il1_quota), REG_IL1_QUOTA_WMASK, pwdata, wmask));
         end
         REG_GEN_RESERVE[7:0]: begin
           glb.gen_reserve <= 8'(merge(32'(glb.gen_reserve), REG_GEN_RESERVE_WMASK, pwdata, wmask));
@@ -557,6 +588,29 @@ module rsp_csr_apb
       .sup_evt(sup_evt)
   );
 
+  // XGMII OF PORT 4
+  rsp_csr_xg u_xg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .offset      (offset),
+      .request     (setup && pwrite && area == AREA_XG),
+      .write       (write && area == AREA_XG),
+      .wdata       (pwdata),
+      .wmask       (wmask),
+      .hit         (xg_hit),
+      .rdata       (xg_rdata),
+      .refused     (xg_refused),
+      .attach_we   (xg_attach_we),
+      .attach_next (xg_attach_next),
+      .attach      (glb.xgmii_attach),
+      .port_enabled(active[XGMII_PORT].enable),
+      .port_pending(pending[XGMII_PORT]),
+      .idle        (xg_idle),
+      .status      (xg_status),
+      .xevt        (xg_evt),
+      .link_fault  (xg_link_fault)
+  );
+
   // TABLE EVICTIONS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -577,6 +631,7 @@ module rsp_csr_apb
     irq_events[REG_IRQ_STATUS_SWEEP_DONE_LSB] = sweep_finished;
     irq_events[REG_IRQ_STATUS_COUNTER_WRAP_LSB] = counter_wrap;
     irq_events[REG_IRQ_STATUS_SLEW_DONE_LSB] = slewing_q && !time_sts.slewing;
+    irq_events[REG_IRQ_STATUS_LINK_FAULT_LSB] = xg_link_fault;
     irq_clear = '0;
     if (write && area == AREA_GLB && offset == REG_IRQ_STATUS[7:0]) begin
       irq_clear = IrqW'(pwdata & wmask & REG_IRQ_STATUS_WMASK);

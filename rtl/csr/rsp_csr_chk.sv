@@ -34,7 +34,14 @@ module rsp_csr_chk
     input logic        ptp_we,
     input logic [15:0] paddr,
     input logic        commit_bit,  // pwdata[0] with its byte strobe
-    input logic [63:0] clock_id
+    input logic [63:0] clock_id,
+
+    // ATTACHMENT OF PORT 4
+    input logic pwrite,
+    input logic attach_strobe,  // pstrb of the byte that holds XG_CTRL.ATTACH
+    input logic attach_data,    // pwdata bit of XG_CTRL.ATTACH
+    input logic attach,
+    input logic xg_idle
 );
 
   default clocking cb @(posedge clk);
@@ -161,6 +168,21 @@ module rsp_csr_chk
   a_clock_id_by_commit :
   assert property (clock_id != $past(clock_id) |-> $past(clock_commit));
 
+  // ATTACHMENT OF PORT 4
+  logic attach_allowed;
+  logic attach_change_req;
+
+  assign attach_allowed = !active[XGMII_PORT].enable && !pending[XGMII_PORT] && xg_idle;
+  assign attach_change_req = psel && !penable && pwrite && paddr == BLK_XG_BASE + REG_XG_CTRL &&
+      attach_strobe && attach_data != attach;
+
+  a_attach_changes_when_allowed :
+  assert property (attach != $past(attach) |-> $past(attach_change_req && attach_allowed));
+  a_attach_change_refused :
+  assert property (attach_change_req && !attach_allowed |=> pslverr && $stable(attach));
+  a_attach_change_taken :
+  assert property (attach_change_req && attach_allowed |=> !pslverr && attach != $past(attach));
+
   // A domain leaves its round with one epoch on every port outside QuadBox mode.
   for (genvar p = 0; p < NUM_GMII; p++) begin : g_round_end
     localparam logic Home = pair_of(PORT_W'(p));
@@ -198,5 +220,10 @@ bind rsp_csr rsp_csr_chk u_rsp_csr_chk (
     .ptp_we     (ptp_we),
     .paddr      (paddr),
     .commit_bit (pwdata[0] && pstrb[0]),
-    .clock_id   (clock_id)
+    .clock_id   (clock_id),
+    .pwrite     (pwrite),
+    .attach_strobe(pstrb[0]),
+    .attach_data(pwdata[0]),
+    .attach     (glb.xgmii_attach),
+    .xg_idle    (xg_idle)
 );

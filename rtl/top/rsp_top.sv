@@ -261,9 +261,9 @@ module rsp_top
     );
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the idle state is used once port 4 has two MACs
+  /* verilator lint_off UNUSEDSIGNAL */  // only port 4 reports its idle state
   logic unused_idle;
-  assign unused_idle = ^mac_idle;
+  assign unused_idle = ^{mac_idle[NUM_GMII-1:XGMII_PORT+1], mac_idle[XGMII_PORT-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CLOCK IDENTITY
@@ -556,6 +556,9 @@ module rsp_top
       .table_evict   (table_evict),
       .rx_in_reset   (rx_in_reset),
       .tx_in_reset   (tx_in_reset),
+      .xg_idle       (mac_idle[XGMII_PORT]),
+      .xg_status     ('0),
+      .xg_evt        ('0),
       .servo_cfg     (servo_reg_cfg),
       .servo_from_bmc(servo_from_bmc),
       .servo_offset  (servo_offset),

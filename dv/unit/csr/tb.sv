@@ -65,6 +65,11 @@ module tb;
   sup_cfg_t           sup_cfg;
   sup_evt_t           sup_evt = '0;
 
+  // Both MACs of port 4, driven by the test
+  logic               xg_idle = 1'b0;
+  xmac_status_t       xg_status = '0;
+  xmac_evt_t          xg_evt = '0;
+
   initial begin
     for (int p = 0; p < NUM_GMII; p++) bmc_state[p] = PS_DISABLED;
   end
@@ -135,6 +140,9 @@ module tb;
       .step_evt   (step_evt),
       .sup_cfg       (sup_cfg),
       .sup_evt       (sup_evt),
+      .xg_idle       (xg_idle),
+      .xg_status     (xg_status),
+      .xg_evt        (xg_evt),
       .irq        (irq)
   );
 
@@ -291,7 +299,15 @@ module tb;
     expect_read(REG_VERSION, REG_VERSION_RESET, "VERSION");
     expect_read(REG_STATUS, 32'h0, "STATUS before init");
     expect_read(REG_FORGET_TIME, 32'd9766, "FORGET_TIME reset");
-    expect_read(REG_HOST_QUOTA, REG_HOST_QUOTA_RESET, "HOST_QUOTA reset");
+    expect_read(REG_HOST_QUOTA, 32'h200, "HOST_QUOTA reset");
+    expect_read(REG_IL0_QUOTA, 32'h200, "IL0_QUOTA reset");
+    expect_read(REG_IL1_QUOTA, 32'h200, "IL1_QUOTA reset");
+    expect_read(REG_IRQ_MASK, 32'h0, "IRQ_MASK reset");
+    expect_read(BLK_XG_BASE + REG_XG_CTRL, 32'h0, "XG_CTRL reset");
+    expect_read(BLK_XG_BASE + REG_XG_LOCAL_FAULTS, 32'h0, "XG_LOCAL_FAULTS reset");
+    expect_read(BLK_XG_BASE + REG_XG_REMOTE_FAULTS, 32'h0, "XG_REMOTE_FAULTS reset");
+    expect_read(BLK_XG_BASE + REG_XG_TX_DRAINED, 32'h0, "XG_TX_DRAINED reset");
+    check(!cfg.glb.xgmii_attach, "glb.xgmii_attach reset");
     expect_read(REG_GEN_RESERVE, REG_GEN_RESERVE_RESET, "GEN_RESERVE reset");
     expect_read(REG_RING_LIMIT, REG_RING_LIMIT_RESET, "RING_LIMIT reset");
     expect_read(REG_LOCAL_LIMIT, REG_LOCAL_LIMIT_RESET, "LOCAL_LIMIT reset");
@@ -321,11 +337,12 @@ module tb;
               BLK_TIME_BASE + REG_SAMPLE_PERIOD, BLK_TIME_BASE + REG_PULSE_WIDTH,
               port_reg(5, REG_RX_LATENCY), port_reg(0, REG_TX_LATENCY),
               port_reg(2, REG_LINK_DELAY), port_reg(6, REG_PORT_CTRL),
-              port_reg(4, REG_NODE_ADDR_HI), port_reg(1, REG_NODE_ADDR_LO), REG_HOLD_TIME};
-    masks = '{32'hFFFF, 32'hFFF, 32'hFF, 32'hFFF, 32'hFFF, 32'h1F, 32'hFFFF, 32'hFFFF_FFFF,
+              port_reg(4, REG_NODE_ADDR_HI), port_reg(1, REG_NODE_ADDR_LO), REG_HOLD_TIME,
+              REG_IL0_QUOTA, REG_IL1_QUOTA};
+    masks = '{32'hFFFF, 32'hFFF, 32'hFF, 32'hFFF, 32'hFFF, 32'h3F, 32'hFFFF, 32'hFFFF_FFFF,
               32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
               32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h777F, 32'hFFFF, 32'hFFFF_FFFF,
-              32'hFFF};
+              32'hFFF, 32'hFFF, 32'hFFF};
     for (int i = 0; i < addrs.size(); i++) begin
       logic [31:0] data;
       bit err;
@@ -350,6 +367,9 @@ module tb;
     // settings reach the configuration interface
     check(cfg.glb.forget_time == shadow[0][15:0], "glb.forget_time follows FORGET_TIME");
     check(cfg.glb.hold_time == shadow[20][11:0], "glb.hold_time follows HOLD_TIME");
+    check(cfg.glb.host_quota == shadow[1][11:0], "glb.host_quota follows HOST_QUOTA");
+    check(cfg.glb.il0_quota == shadow[21][11:0], "glb.il0_quota follows IL0_QUOTA");
+    check(cfg.glb.il1_quota == shadow[22][11:0], "glb.il1_quota follows IL1_QUOTA");
     check(cfg.tport[5].rx_latency == shadow[14], "tport rx_latency follows RX_LATENCY");
     check(time_ctl.pulse_width == shadow[13], "time_ctl pulse_width follows PULSE_WIDTH");
   endtask
@@ -384,6 +404,10 @@ module tb;
     expect_error(0, pd_reg(6, 16'h001C), "past the last peer delay port");
     expect_error(0, pd_reg(6, REG_PD_DELAY), "peer delay port 6");
     expect_error(0, 16'hFFFC, "top of space");
+    expect_error(0, BLK_XG_BASE + 16'h0008, "hole in XG block");
+    expect_error(1, BLK_XG_BASE + 16'h000C, "hole write in XG block");
+    expect_error(0, BLK_XG_BASE + 16'h001C, "past XG block");
+    expect_error(0, BLK_XG_BASE + 16'h00FC, "end of XG block");
     // writes to read-only registers are ignored without error
     wr(REG_ID, 32'h0, err);
     check(!err, "write to ID gives no error");
@@ -581,6 +605,147 @@ module tb;
 
   task automatic wait_cycles(input int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // XGMII OF PORT 4
+  task automatic pulse_xg_events(input int local_faults, input int remote_faults,
+                                 input int drained);
+    int cycles;
+    cycles = local_faults > remote_faults ? local_faults : remote_faults;
+    cycles = drained > cycles ? drained : cycles;
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      xg_evt = '{
+          local_fault: i < local_faults, remote_fault: i < remote_faults, tx_drained: i < drained
+      };
+    end
+    @(negedge clk);
+    xg_evt = '0;
+  endtask
+
+  task automatic expect_attach(input logic [31:0] value, input bit refuse, input string what);
+    logic [31:0] held;
+    bit err;
+    held = 32'(cfg.glb.xgmii_attach);
+    wr(BLK_XG_BASE + REG_XG_CTRL, value, err);
+    check(err == refuse, $sformatf("%s: PSLVERR %0d, expected %0d", what, err, refuse));
+    expect_read(BLK_XG_BASE + REG_XG_CTRL, refuse ? held : (value & 32'h1), what);
+    check(cfg.glb.xgmii_attach == (refuse ? held[0] : value[0]),
+          $sformatf("%s: glb.xgmii_attach", what));
+  endtask
+
+  task automatic test_xg();
+    bit err;
+
+    // Status bits
+    xg_status = '{local_fault: 1'b1, remote_fault: 1'b0, rx_in_reset: 1'b1, tx_in_reset: 1'b0};
+    xg_idle = 1'b1;
+    expect_read(BLK_XG_BASE + REG_XG_STATUS, 32'h0000_0105, "XG_STATUS local fault, rx reset");
+    xg_status = '{local_fault: 1'b0, remote_fault: 1'b1, rx_in_reset: 1'b0, tx_in_reset: 1'b1};
+    xg_idle = 1'b0;
+    expect_read(BLK_XG_BASE + REG_XG_STATUS, 32'h0000_0202, "XG_STATUS remote fault, tx reset");
+    xg_status = '0;
+    wait_cycles(2);
+
+    // Link fault interrupt on every change of either fault bit
+    wr(REG_IRQ_STATUS, 32'h3F, err);
+    expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS clear before link fault");
+    wr(REG_IRQ_MASK, 32'h20, err);
+    wait_cycles(2);
+    check(!irq, "irq low before link fault");
+    @(negedge clk);
+    xg_status.local_fault = 1'b1;
+    wait_cycles(3);
+    check(irq, "irq raised by LINK_FAULT");
+    expect_read(REG_IRQ_STATUS, 32'h20, "IRQ_STATUS.LINK_FAULT on local fault");
+    wr(REG_IRQ_STATUS, 32'h20, err);
+    expect_read(REG_IRQ_STATUS, 32'h0, "LINK_FAULT cleared");
+    wait_cycles(4);
+    expect_read(REG_IRQ_STATUS, 32'h0, "a steady fault raises no second event");
+    @(negedge clk);
+    xg_status.local_fault = 1'b0;
+    xg_status.remote_fault = 1'b1;
+    wait_cycles(2);
+    expect_read(REG_IRQ_STATUS, 32'h20, "LINK_FAULT on local to remote fault");
+    wr(REG_IRQ_STATUS, 32'h20, err);
+    @(negedge clk);
+    xg_status.remote_fault = 1'b0;
+    wait_cycles(2);
+    expect_read(REG_IRQ_STATUS, 32'h20, "LINK_FAULT on return to OK");
+    wr(REG_IRQ_STATUS, 32'h20, err);
+    xg_status.rx_in_reset = 1'b1;
+    wait_cycles(2);
+    expect_read(REG_IRQ_STATUS, 32'h0, "reset state raises no LINK_FAULT");
+    xg_status = '0;
+    wr(REG_IRQ_MASK, 32'h0, err);
+    wait_cycles(2);
+    check(!irq, "irq low with LINK_FAULT masked");
+
+    // Counters count only while ATTACH is set
+    pulse_xg_events(5, 3, 7);
+    expect_read(BLK_XG_BASE + REG_XG_LOCAL_FAULTS, 32'd0, "XG_LOCAL_FAULTS on GMII");
+    expect_read(BLK_XG_BASE + REG_XG_REMOTE_FAULTS, 32'd0, "XG_REMOTE_FAULTS on GMII");
+    expect_read(BLK_XG_BASE + REG_XG_TX_DRAINED, 32'd0, "XG_TX_DRAINED on GMII");
+
+    // Attachment changes: port 4 out of service, nothing pending, both MACs idle
+    wr(port_reg(4, REG_PORT_CTRL), 32'h0000_0002, err);
+    wr(REG_COMMIT, 32'h10, err);
+    wait_cycles(4);
+    expect_read(REG_COMMIT, 32'h0, "port 4 taken out of service");
+    check(!cfg.set[4][cfg.idx[4]].enable, "port 4 out of service");
+    xg_idle = 1'b1;
+    expect_attach(32'h0, 1'b0, "write of the held value");
+    expect_attach(32'hFFFF_FFFF, 1'b0, "ATTACH set while port 4 is out of service");
+    wr(BLK_XG_BASE + REG_XG_CTRL, 32'h0, err, 4'h2);
+    check(!err && cfg.glb.xgmii_attach, "ATTACH kept without its byte strobe");
+
+    pulse_xg_events(5, 3, 7);
+    expect_read(BLK_XG_BASE + REG_XG_LOCAL_FAULTS, 32'd5, "XG_LOCAL_FAULTS");
+    expect_read(BLK_XG_BASE + REG_XG_REMOTE_FAULTS, 32'd3, "XG_REMOTE_FAULTS");
+    expect_read(BLK_XG_BASE + REG_XG_TX_DRAINED, 32'd7, "XG_TX_DRAINED");
+    wr(BLK_XG_BASE + REG_XG_TX_DRAINED, 32'h0, err);
+    check(!err, "counter write ignored without error");
+    expect_read(BLK_XG_BASE + REG_XG_TX_DRAINED, 32'd7, "XG_TX_DRAINED kept");
+
+    // Refused while not idle
+    xg_idle = 1'b0;
+    expect_attach(32'h0, 1'b1, "ATTACH change refused while a MAC holds a frame");
+    expect_attach(32'h1, 1'b0, "write of the held value while not idle");
+    xg_idle = 1'b1;
+
+    // Refused while a commit of port 4 is pending
+    busy[4] = 1'b1;
+    wr(port_reg(4, REG_PORT_CTRL), 32'h0000_0002, err);
+    wr(REG_COMMIT, 32'h10, err);
+    wait_cycles(2);
+    expect_read(REG_COMMIT, 32'h10, "port 4 pending while busy");
+    expect_attach(32'h0, 1'b1, "ATTACH change refused while port 4 commit is pending");
+    busy[4] = 1'b0;
+    wait_cycles(4);
+    expect_read(REG_COMMIT, 32'h0, "port 4 commit done");
+
+    // Refused while port 4 is in service
+    wr(port_reg(4, REG_PORT_CTRL), 32'h0000_0003, err);
+    wr(REG_COMMIT, 32'h10, err);
+    wait_cycles(4);
+    check(cfg.set[4][cfg.idx[4]].enable, "port 4 in service");
+    expect_attach(32'h0, 1'b1, "ATTACH change refused while port 4 is in service");
+    wr(port_reg(4, REG_PORT_CTRL), 32'h0000_0002, err);
+    wr(REG_COMMIT, 32'h10, err);
+    wait_cycles(4);
+    expect_read(REG_COMMIT, 32'h0, "port 4 out of service again");
+    expect_attach(32'h0, 1'b0, "ATTACH cleared once port 4 is out of service");
+    pulse_xg_events(2, 2, 2);
+    expect_read(BLK_XG_BASE + REG_XG_LOCAL_FAULTS, 32'd5, "XG_LOCAL_FAULTS held on GMII");
+    expect_read(BLK_XG_BASE + REG_XG_TX_DRAINED, 32'd7, "XG_TX_DRAINED held on GMII");
+    xg_idle = 1'b0;
+    wait_cycles(2);
+    begin
+      logic [31:0] data;
+      rd(REG_IRQ_STATUS, data, err);
+      check(!err && !data[5], "no LINK_FAULT from attachment changes");
+      wr(REG_IRQ_STATUS, 32'h3F, err);
+    end
   endtask
 
   task automatic test_commit();
@@ -1025,6 +1190,7 @@ module tb;
     test_counter_wrap();
     test_proxy();
     test_sup();
+    test_xg();
 
     // Core reset in mid-traffic, then an access in the first cycle after reset.
     event_percent = 50;
