@@ -513,7 +513,10 @@ module rsp_tc
 
   always_comb begin
     out_o.valid = release_word || ((state == TC_PASS) && in_i.valid && !in_i.word.meta && !hold_word);
+    // A frame without its receive time passes unheld with a bad FCS, so it must not ask the MAC
+    // for a timed start.
     out_o.act = act_q;
+    out_o.act.ptp_event = act_q.ptp_event && rx_valid;
     out_o.word = rewrite_in;
     out_o.word.data = (release_word && !corr_written) ? rewrite_in.data : rewrite_out;
     out_o.word.sof = !release_word && (word_idx == '0);

@@ -11,6 +11,8 @@ module rsp_tc_chk
     input logic    out_valid,
     input logic    out_ready,
     input word_t   out_word,
+    input logic    out_timed,   // ptp_event of the outgoing action
+    input logic    hold_start,  // first correctionField word taken into the hold
     input logic    waiting,     // correctionField words held
     input logic    event_in,    // egress time of the held frame known
     input logic    releasing    // a held word is offered
@@ -52,6 +54,22 @@ module rsp_tc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (waiting || releasing) |-> !(in_valid && in_ready));
 
+  // TIMED START
+  // The 10 Gb/s MAC starts a frame with ptp_event on its sof word a fixed time after its egress
+  // event, so every frame whose words are held must carry the flag.
+  logic timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timed <= 1'b0;
+    end else if (out_valid && out_ready && out_word.sof) begin
+      timed <= out_timed;
+    end
+  end
+
+  a_held_frame_timed :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_start |-> timed);
+
   // FRAME COUNT
   logic [CountW-1:0] frames_in;
   logic [CountW-1:0] frames_out;
@@ -87,6 +105,8 @@ bind rsp_tc rsp_tc_chk u_tc_chk (
     .out_valid(out_o.valid),
     .out_ready(out_o.ready),
     .out_word (out_o.word),
+    .out_timed(out_o.act.ptp_event),
+    .hold_start(data_take && hold_word && !hold_count),
     .waiting  (state == TC_WAIT),
     .event_in (event_in),
     .releasing(release_word)
