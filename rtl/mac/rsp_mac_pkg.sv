@@ -62,5 +62,6 @@ package rsp_mac_pkg;
   localparam longint RX_EVENT_DELAY = PORT_PERIOD + CORE_PERIOD + CORE_PERIOD / 2;
   localparam longint TX_EVENT_DELAY = CORE_PERIOD + CORE_PERIOD / 2;
   localparam longint SFD_AFTER_START = (PREAMBLE_BYTES * 8) * NS;
+  localparam int EVENT_OFFSET_W = 24;  // per-event offset of the 10 Gb/s MAC, below 128 ns
 
 endpackage

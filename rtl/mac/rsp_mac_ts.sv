@@ -3,16 +3,21 @@ module rsp_mac_ts
   import rsp_pkg::*;
   import rsp_mac_pkg::*;
 #(
-    parameter bit TRANSMIT = 1'b0
+    parameter bit TRANSMIT = 1'b0,
+    parameter longint OFFSET_BASE = TRANSMIT ? SFD_AFTER_START - TX_EVENT_DELAY : -RX_EVENT_DELAY,
+    parameter bit EVENT_OFFSET = 1'b0  // add event_offset, read with each event
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        event_pulse,
-    input  logic        kill,         // drop events in flight
-    input  ts_t         now,
-    input  logic [31:0] latency,      // signed, ns * 2^16
-    output logic        ts_valid,
-    output ts_t         ts
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      event_pulse,
+    input  logic                      kill,          // drop events in flight
+    input  ts_t                       now,
+    input  logic [              31:0] latency,       // signed, ns * 2^16
+    /* verilator lint_off UNUSEDSIGNAL */  // read only with EVENT_OFFSET
+    input  logic [EVENT_OFFSET_W-1:0] event_offset,  // unsigned, ns * 2^16
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      ts_valid,
+    output ts_t                       ts
 );
 
   localparam int HalfW = RES_W / 2;
@@ -34,8 +39,8 @@ module rsp_mac_ts
   // latency is static, so its add is spread over four registered steps: the
   // input, the low quarter with its carry, the second quarter, then the high
   // half, which only adds the sign and the carry to a constant.
-  localparam logic [RES_W-1:0] OffsetBase = TRANSMIT ?
-      RES_W'(SFD_AFTER_START - TX_EVENT_DELAY) : RES_W'(-RX_EVENT_DELAY);
+  localparam logic [RES_W-1:0] OffsetBase = RES_W'(OFFSET_BASE);
+  localparam int ExtraNsW = EVENT_OFFSET_W - TS_FRAC_W + 1;
 
   logic        [        31:0] latency_q;
   logic        [  QuarterW:0] offset_quarter;  // low quarter, carry or borrow on top
@@ -103,11 +108,33 @@ module rsp_mac_ts
     end
   end
 
+  // EVENT OFFSET
+  // The whole nanoseconds of the event offset are taken together with the
+  // fraction of the static offset, so the sum is rounded once.
+  logic [EVENT_OFFSET_W-1:0] extra_res;
+  logic [      ExtraNsW-1:0] extra_ns;
+  logic [         HalfW+1:0] extra_low;
+
+  if (EVENT_OFFSET) begin : g_event_offset
+    always_ff @(posedge clk) begin
+      if (event_pulse) begin
+        extra_res <= event_offset;
+        extra_ns  <= ExtraNsW'(({1'b0, event_offset} + (EVENT_OFFSET_W + 1)'(offset[TS_FRAC_W-1:0]))
+            >> TS_FRAC_W);
+      end
+    end
+  end else begin : g_no_event_offset
+    assign extra_res = '0;
+    assign extra_ns  = '0;
+  end
+
+  assign extra_low = (HalfW + 2)'(extra_res);
+
   // LOW HALF AND NANOSECOND SUM
   // Both halves of the seconds one up and one down are formed here, and the
   // next stage picks each high half by the carry of its low half.
   logic                             valid_1;
-  logic        [           HalfW:0] res_low_1;
+  logic        [         HalfW+1:0] res_low_1;  // two carry bits with the event offset
   logic        [         HalfW-1:0] res_high_1;
   logic        [         HalfW-1:0] offset_high_1;
   logic signed [        NsSumW-1:0] ns_sum_1;
@@ -126,10 +153,10 @@ module rsp_mac_ts
   end
 
   always_ff @(posedge clk) begin
-    res_low_1       <= {1'b0, sample.res[HalfW-1:0]} + {1'b0, offset[HalfW-1:0]};
+    res_low_1       <= {2'b00, sample.res[HalfW-1:0]} + {2'b00, offset[HalfW-1:0]} + extra_low;
     res_high_1      <= sample.res[RES_W-1:HalfW];
     offset_high_1   <= offset[RES_W-1:HalfW];
-    ns_sum_1        <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns);
+    ns_sum_1        <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns) + NsSumW'(extra_ns);
     sec_1           <= sample.ptp.sec;
     sec_low_up_1    <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} + 1'b1;
     sec_low_down_1  <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} - 1'b1;
@@ -155,7 +182,7 @@ module rsp_mac_ts
   end
 
   always_ff @(posedge clk) begin
-    res_2 <= {res_high_1 + offset_high_1 + HalfW'(res_low_1[HalfW]), res_low_1[HalfW-1:0]};
+    res_2 <= {res_high_1 + offset_high_1 + HalfW'(res_low_1[HalfW+1:HalfW]), res_low_1[HalfW-1:0]};
     sec_2 <= sec_1;
     sec_up_2 <= {
       sec_low_up_1[SecHalfW] ? sec_high_up_1 : sec_1[SEC_W-1:SecHalfW], sec_low_up_1[SecHalfW-1:0]
