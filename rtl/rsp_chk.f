@@ -18,3 +18,4 @@ rtl/servo/rsp_servo_chk.sv
 rtl/bmc/rsp_bmc_chk.sv
 rtl/ptpgen/rsp_ptpgen_chk.sv
 rtl/supgen/rsp_supgen_chk.sv
+rtl/top/rsp_attach_mux_chk.sv

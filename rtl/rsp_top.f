@@ -2,6 +2,7 @@ rtl/common/rsp_pkg.sv
 rtl/csr/rsp_reg_pkg.sv
 rtl/csr/rsp_csr_pkg.sv
 rtl/mac/rsp_mac_pkg.sv
+rtl/xmac/rsp_xmac_pkg.sv
 rtl/dupdisc/rsp_dupdisc_pkg.sv
 rtl/dupdisc/rsp_dupdisc_h3_pkg.sv
 rtl/fwd/rsp_fwd_pkg.sv
@@ -33,6 +34,11 @@ rtl/mac/rsp_mac_tx.sv
 rtl/mac/rsp_mac_ts.sv
 rtl/mac/rsp_mac_rx_core.sv
 rtl/mac/rsp_mac.sv
+rtl/xmac/rsp_xmac_crc.sv
+rtl/xmac/rsp_xmac_fault.sv
+rtl/xmac/rsp_xmac_rx.sv
+rtl/xmac/rsp_xmac_tx.sv
+rtl/xmac/rsp_xmac.sv
 rtl/timebase/rsp_timebase_pulse.sv
 rtl/timebase/rsp_timebase.sv
 rtl/classifier/rsp_classifier_ptp.sv
@@ -82,4 +88,5 @@ rtl/bmc/rsp_bmc.sv
 rtl/ptpgen/rsp_ptpgen.sv
 rtl/top/rsp_ptp_fork.sv
 rtl/supgen/rsp_supgen.sv
+rtl/top/rsp_attach_mux.sv
 rtl/top/rsp_top.sv

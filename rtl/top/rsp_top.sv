@@ -65,17 +65,6 @@ module rsp_top
 
   localparam int NumGen = 3;
 
-  // XGMII ATTACHMENT
-  // Idle until the 10 Gb/s MAC is attached.
-  assign xgmii_txd = {XGMII_LANES{XGMII_IDLE}};
-  assign xgmii_txc = '1;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_xgmii;
-  assign unused_xgmii = ^{xgmii_rx_clk, xgmii_rx_rst_n, xgmii_rxd, xgmii_rxc, xgmii_tx_clk,
-                          xgmii_tx_rst_n};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // PTP record consumers: the step converter, and a place kept for peer delay
   localparam int PtpSinks = 2;
   localparam int SinkStepconv = 0;
@@ -108,6 +97,36 @@ module rsp_top
   rsp_ts_if generated_ts[NumGen] ();
   rsp_ts_if req_sent[NUM_GMII] ();
 
+  // MAC SIDE OF THE GMII PORTS
+  rsp_stream_if gmii_mac_rx[NUM_GMII] ();
+  rsp_ts_if gmii_mac_rx_ts[NUM_GMII] ();
+  rsp_stream_if gmii_mac_tx[NUM_GMII] ();
+  rsp_ts_if gmii_mac_tx_ts[NUM_GMII] ();
+  mac_rx_evt_t gmii_mac_rx_evt[NUM_GMII];
+  mac_tx_evt_t gmii_mac_tx_evt[NUM_GMII];
+  tx_level_t gmii_mac_tx_level[NUM_GMII];
+  logic [NUM_GMII-1:0] gmii_mac_open;
+  logic [NUM_GMII-1:0] gmii_mac_rx_in_reset;
+  logic [NUM_GMII-1:0] gmii_mac_tx_in_reset;
+  logic [NUM_GMII-1:0] gmii_mac_idle;
+
+  // XGMII MAC OF PORT 4
+  rsp_stream_if xg_rx ();
+  rsp_ts_if xg_rx_ts ();
+  rsp_stream_if xg_tx ();
+  rsp_ts_if xg_tx_ts ();
+  mac_rx_evt_t xg_rx_evt;
+  mac_tx_evt_t xg_tx_evt;
+  tx_level_t xg_tx_level;
+  logic xg_open;
+  logic xg_rx_in_reset;
+  logic xg_tx_in_reset;
+  logic xg_selected;
+  logic xg_mac_idle;
+  logic xg_idle;  // both MACs of port 4
+  xmac_status_t xg_status;
+  xmac_evt_t xg_evt;
+
   // STATUS AND EVENTS
   time_ctl_t                             time_ctl;
   time_sts_t                             time_sts;
@@ -122,7 +141,6 @@ module rsp_top
   step_evt_t                             step_evt         [NUM_PORTS];
   logic            [ NUM_GMII-1:0]       rx_in_reset;
   logic            [ NUM_GMII-1:0]       tx_in_reset;
-  logic            [ NUM_GMII-1:0]       mac_idle;
   logic            [NUM_PORTS-1:0]       classifier_busy;
   logic            [NUM_PORTS-1:0][ 1:0] inflight;
   logic            [NUM_PORTS-1:0]       port_up;
@@ -233,20 +251,41 @@ module rsp_top
         .gmii_txd     (gmii_txd[port]),
         .gmii_tx_en   (gmii_tx_en[port]),
         .gmii_tx_er   (gmii_tx_er[port]),
-        .rx_open      (rx_open[port]),
+        .rx_open      (gmii_mac_open[port]),
         .time_i       (time_bus),
         .tcfg         (cfg_bus.tport[port]),
-        .rx_o         (ingress[port]),
-        .rx_ts_o      (ingress_ts[port]),
-        .tx_i         (egress[port]),
-        .tx_ts_o      (egress_ts[port]),
-        .rx_evt       (mac_rx_evt[port]),
-        .tx_evt       (mac_tx_evt[port]),
-        .rx_in_reset  (rx_in_reset[port]),
-        .tx_in_reset  (tx_in_reset[port]),
-        .tx_level     (mac_tx_level[port]),
-        .idle         (mac_idle[port])
+        .rx_o         (gmii_mac_rx[port]),
+        .rx_ts_o      (gmii_mac_rx_ts[port]),
+        .tx_i         (gmii_mac_tx[port]),
+        .tx_ts_o      (gmii_mac_tx_ts[port]),
+        .rx_evt       (gmii_mac_rx_evt[port]),
+        .tx_evt       (gmii_mac_tx_evt[port]),
+        .rx_in_reset  (gmii_mac_rx_in_reset[port]),
+        .tx_in_reset  (gmii_mac_tx_in_reset[port]),
+        .tx_level     (gmii_mac_tx_level[port]),
+        .idle         (gmii_mac_idle[port])
     );
+
+    if (port != XGMII_PORT) begin : g_direct
+      assign gmii_mac_open[port] = rx_open[port];
+      assign ingress[port].valid = gmii_mac_rx[port].valid;
+      assign ingress[port].word = gmii_mac_rx[port].word;
+      assign ingress[port].act = gmii_mac_rx[port].act;
+      assign gmii_mac_rx[port].ready = ingress[port].ready;
+      assign ingress_ts[port].valid = gmii_mac_rx_ts[port].valid;
+      assign ingress_ts[port].ts = gmii_mac_rx_ts[port].ts;
+      assign gmii_mac_tx[port].valid = egress[port].valid;
+      assign gmii_mac_tx[port].word = egress[port].word;
+      assign gmii_mac_tx[port].act = egress[port].act;
+      assign egress[port].ready = gmii_mac_tx[port].ready;
+      assign egress_ts[port].valid = gmii_mac_tx_ts[port].valid;
+      assign egress_ts[port].ts = gmii_mac_tx_ts[port].ts;
+      assign mac_rx_evt[port] = gmii_mac_rx_evt[port];
+      assign mac_tx_evt[port] = gmii_mac_tx_evt[port];
+      assign rx_in_reset[port] = gmii_mac_rx_in_reset[port];
+      assign tx_in_reset[port] = gmii_mac_tx_in_reset[port];
+      assign mac_tx_level[port] = gmii_mac_tx_level[port];
+    end
 
     rsp_tc #(
         .PORT(port)
@@ -263,8 +302,78 @@ module rsp_top
 
   /* verilator lint_off UNUSEDSIGNAL */  // only port 4 reports its idle state
   logic unused_idle;
-  assign unused_idle = ^{mac_idle[NUM_GMII-1:XGMII_PORT+1], mac_idle[XGMII_PORT-1:0]};
+  assign unused_idle = ^{gmii_mac_idle[NUM_GMII-1:XGMII_PORT+1], gmii_mac_idle[XGMII_PORT-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // XGMII OF PORT 4
+  rsp_xmac u_xmac (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .xgmii_rx_clk  (xgmii_rx_clk),
+      .xgmii_rx_rst_n(xgmii_rx_rst_n),
+      .xgmii_rxd     (xgmii_rxd),
+      .xgmii_rxc     (xgmii_rxc),
+      .xgmii_tx_clk  (xgmii_tx_clk),
+      .xgmii_tx_rst_n(xgmii_tx_rst_n),
+      .xgmii_txd     (xgmii_txd),
+      .xgmii_txc     (xgmii_txc),
+      .rx_open       (xg_open),
+      .time_i        (time_bus),
+      .tcfg          (cfg_bus.tport[XGMII_PORT]),
+      .rx_o          (xg_rx),
+      .rx_ts_o       (xg_rx_ts),
+      .tx_i          (xg_tx),
+      .tx_ts_o       (xg_tx_ts),
+      .rx_evt        (xg_rx_evt),
+      .tx_evt        (xg_tx_evt),
+      .rx_in_reset   (xg_rx_in_reset),
+      .tx_in_reset   (xg_tx_in_reset),
+      .tx_level      (xg_tx_level),
+      .selected      (xg_selected),
+      .idle          (xg_mac_idle),
+      .status        (xg_status),
+      .xevt          (xg_evt)
+  );
+
+  rsp_attach_mux u_attach (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .attach          (cfg_bus.glb.xgmii_attach),
+      .selected        (xg_selected),
+      .rx_open         (rx_open[XGMII_PORT]),
+      .rx_o            (ingress[XGMII_PORT]),
+      .rx_ts_o         (ingress_ts[XGMII_PORT]),
+      .tx_i            (egress[XGMII_PORT]),
+      .tx_ts_o         (egress_ts[XGMII_PORT]),
+      .rx_evt          (mac_rx_evt[XGMII_PORT]),
+      .tx_evt          (mac_tx_evt[XGMII_PORT]),
+      .rx_in_reset     (rx_in_reset[XGMII_PORT]),
+      .tx_in_reset     (tx_in_reset[XGMII_PORT]),
+      .tx_level        (mac_tx_level[XGMII_PORT]),
+      .idle            (xg_idle),
+      .gmii_rx_open    (gmii_mac_open[XGMII_PORT]),
+      .gmii_rx         (gmii_mac_rx[XGMII_PORT]),
+      .gmii_rx_ts      (gmii_mac_rx_ts[XGMII_PORT]),
+      .gmii_tx         (gmii_mac_tx[XGMII_PORT]),
+      .gmii_tx_ts      (gmii_mac_tx_ts[XGMII_PORT]),
+      .gmii_rx_evt     (gmii_mac_rx_evt[XGMII_PORT]),
+      .gmii_tx_evt     (gmii_mac_tx_evt[XGMII_PORT]),
+      .gmii_rx_in_reset(gmii_mac_rx_in_reset[XGMII_PORT]),
+      .gmii_tx_in_reset(gmii_mac_tx_in_reset[XGMII_PORT]),
+      .gmii_tx_level   (gmii_mac_tx_level[XGMII_PORT]),
+      .gmii_idle       (gmii_mac_idle[XGMII_PORT]),
+      .xg_rx_open      (xg_open),
+      .xg_rx           (xg_rx),
+      .xg_rx_ts        (xg_rx_ts),
+      .xg_tx           (xg_tx),
+      .xg_tx_ts        (xg_tx_ts),
+      .xg_rx_evt       (xg_rx_evt),
+      .xg_tx_evt       (xg_tx_evt),
+      .xg_rx_in_reset  (xg_rx_in_reset),
+      .xg_tx_in_reset  (xg_tx_in_reset),
+      .xg_tx_level     (xg_tx_level),
+      .xg_idle         (xg_mac_idle)
+  );
 
   // CLOCK IDENTITY
   // One register feeds all four PTP units, so a commit reaches them in the same cycle.
@@ -556,9 +665,9 @@ module rsp_top
       .table_evict   (table_evict),
       .rx_in_reset   (rx_in_reset),
       .tx_in_reset   (tx_in_reset),
-      .xg_idle       (mac_idle[XGMII_PORT]),
-      .xg_status     ('0),
-      .xg_evt        ('0),
+      .xg_idle       (xg_idle),
+      .xg_status     (xg_status),
+      .xg_evt        (xg_evt),
       .servo_cfg     (servo_reg_cfg),
       .servo_from_bmc(servo_from_bmc),
       .servo_offset  (servo_offset),
