@@ -18,11 +18,18 @@ module rsp_xmac_crc
   function automatic logic [31:0] crc_bytes(input logic [31:0] state, input logic [WORD_W-1:0] data,
                                             input count_t count);
     logic [31:0] partial[WORD_BYTES+1];
+    logic [31:0] next;
     partial[0] = state;
     for (int i = 0; i < WORD_BYTES; i++) begin
       partial[i+1] = crc32_byte(partial[i], data[8*i+:8]);
     end
-    return partial[count];
+    next = partial[WORD_BYTES];
+    for (int i = 0; i < WORD_BYTES; i++) begin
+      if (count == count_t'(i)) begin
+        next = partial[i];
+      end
+    end
+    return next;
   endfunction
 
   // DATA SHARE
