@@ -9,6 +9,7 @@ rtl/fwd/rsp_fwd_proxy_chk.sv
 rtl/host/rsp_host_chk.sv
 rtl/pdelay/rsp_pdelay_chk.sv
 rtl/mac/rsp_mac_chk.sv
+rtl/xmac/rsp_xmac_chk.sv
 rtl/queue/rsp_queue_chk.sv
 rtl/stepconv/rsp_stepconv_chk.sv
 rtl/tagger/rsp_tagger_chk.sv
