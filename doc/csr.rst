@@ -59,7 +59,7 @@ Attachment of port 4
 
 The refusal takes the same path as the refused shadow write, so a refused write changes nothing and the access still completes in the first access cycle. A write of the value already held, or a write without the strobe of byte 0, is never refused. The checker asserts that ``ATTACH`` changes only after a write that met the rule, that such a write is taken, and that any other change request ends with ``pslverr``.
 
-We take ``IDLE`` from the MACs rather than from the queues, because a frame can still sit in a crossing FIFO after the port's queue is empty. The ``idle`` output of each MAC waits until ``rx_open`` has been low for 96 cycles (Port MAC note, section Idle state), so a software sequence that disables the port and writes ``ATTACH`` straight after the commit is refused until then and has to retry.
+We take ``IDLE`` from the MACs rather than from the queues, because a frame can still sit in a crossing FIFO after the port's queue is empty. The ``idle`` output of the GMII MAC waits until ``rx_open`` has been low for 96 cycles (Port MAC note, section Idle state), so a software sequence that disables the port and writes ``ATTACH`` straight after the commit is refused until then and has to retry.
 
 ``XG_STATUS`` shows the fault states and reset levels of the XGMII MAC whichever attachment is selected. ``IRQ_STATUS.LINK_FAULT`` is raised in the cycle after either fault bit differs from its value one cycle before, whatever ``ATTACH`` holds. The three counters are ``rsp_event_counter`` instances whose increment is the event of the XGMII MAC ANDed with ``ATTACH``, so they count nothing while port 4 runs on GMII.
 

@@ -180,6 +180,13 @@ It is registered once and is low during core reset and for 97 cycles after it. E
 
 The wait on ``rx_open`` is there because a frame on the receive pins is seen only when its first word reaches the FIFO, up to about 20 port cycles (160 ns) after its preamble began. A frame whose preamble started just before ``rx_open`` fell is still taken, and without the wait the MAC could report idle before that frame appears.
 
+Port 4 attachment
+-----------------
+
+Port 4 has two MACs, this one on GMII and ``rsp_xmac`` on XGMII, and ``rsp_attach_mux`` in the top connects one of them to the core. ``XG_CTRL.ATTACH`` selects, and the register block lets it change only while port 4 is out of service and both MACs are idle. The selected MAC gets the port's ``rx_open`` and transmit stream, and its receive stream, timestamps, events, reset levels and ``tx_level`` go to the core, so the classifier, the rewriter, peer delay, the buffer reader and the counters all see the one port 4. The other MAC gets ``rx_open`` low and no transmit word, its receive stream is drained, and its events are dropped. ``XG_STATUS.IDLE`` is the AND of both ``idle`` outputs.
+
+The select is a register that follows ``ATTACH`` only at a frame boundary of both core streams and only when no word is stalled on either of them. In the cycle before it flips, neither MAC is connected. This matters because ``idle`` is registered and reaches the register block a few cycles after a word has passed, so a frame offered in that window could otherwise be split between the two MACs. The events of such a last frame still come from the old MAC after the flip and are dropped, which is the only loss the window can cause. ``rsp_attach_mux_chk`` asserts that the select changes only after a quiet cycle at a frame boundary, that nothing is handed over in the quiet cycle, and that the unselected MAC gets no transmit word and no ``rx_open``.
+
 Resets
 ------
 
