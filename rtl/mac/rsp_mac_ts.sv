@@ -40,7 +40,6 @@ module rsp_mac_ts
   // input, the low quarter with its carry, the second quarter, then the high
   // half, which only adds the sign and the carry to a constant.
   localparam logic [RES_W-1:0] OffsetBase = RES_W'(OFFSET_BASE);
-  localparam int ExtraNsW = EVENT_OFFSET_W - TS_FRAC_W + 1;
 
   logic        [        31:0] latency_q;
   logic        [  QuarterW:0] offset_quarter;  // low quarter, carry or borrow on top
@@ -110,22 +109,28 @@ module rsp_mac_ts
 
   // EVENT OFFSET
   // The whole nanoseconds of the event offset are taken together with the
-  // fraction of the static offset, so the sum is rounded once.
-  logic [EVENT_OFFSET_W-1:0] extra_res;
-  logic [      ExtraNsW-1:0] extra_ns;
-  logic [         HalfW+1:0] extra_low;
+  // fraction of the static offset, so the sum is rounded once. They are added
+  // to the static nanoseconds here, so the next stage keeps a two-input add.
+  logic        [EVENT_OFFSET_W-1:0] extra_res;
+  logic signed [          NS_W-1:0] ns_offset;
+  logic        [         HalfW+1:0] extra_low;
 
   if (EVENT_OFFSET) begin : g_event_offset
+    /* verilator lint_off UNUSEDSIGNAL */  // the fraction is taken in full by the residence time
+    logic [EVENT_OFFSET_W:0] extra_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign extra_sum = {1'b0, event_offset} + (EVENT_OFFSET_W + 1)'(offset[TS_FRAC_W-1:0]);
+
     always_ff @(posedge clk) begin
       if (event_pulse) begin
         extra_res <= event_offset;
-        extra_ns  <= ExtraNsW'(({1'b0, event_offset} + (EVENT_OFFSET_W + 1)'(offset[TS_FRAC_W-1:0]))
-            >> TS_FRAC_W);
+        ns_offset <= offset_ns + NS_W'(extra_sum[EVENT_OFFSET_W:TS_FRAC_W]);
       end
     end
   end else begin : g_no_event_offset
     assign extra_res = '0;
-    assign extra_ns  = '0;
+    assign ns_offset = offset_ns;
   end
 
   assign extra_low = (HalfW + 2)'(extra_res);
@@ -156,7 +161,7 @@ module rsp_mac_ts
     res_low_1       <= {2'b00, sample.res[HalfW-1:0]} + {2'b00, offset[HalfW-1:0]} + extra_low;
     res_high_1      <= sample.res[RES_W-1:HalfW];
     offset_high_1   <= offset[RES_W-1:HalfW];
-    ns_sum_1        <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(offset_ns) + NsSumW'(extra_ns);
+    ns_sum_1        <= signed'({2'b00, sample.ptp.ns}) + NsSumW'(ns_offset);
     sec_1           <= sample.ptp.sec;
     sec_low_up_1    <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} + 1'b1;
     sec_low_down_1  <= {1'b0, sample.ptp.sec[SecHalfW-1:0]} - 1'b1;
