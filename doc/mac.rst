@@ -67,6 +67,9 @@ Ports
    * - ``rx_in_reset``, ``tx_in_reset``
      - core
      - each side's reset state through a two-flop synchronizer, low for two cycles after a core reset
+   * - ``idle``
+     - core
+     - registered level, high when the MAC holds no frame between the core and the wire in either direction
 
 Receive
 -------
@@ -130,7 +133,7 @@ The receive side flips its event toggle one port cycle after the SFD is sampled,
    * - transmit
      - 56 - (2.5 + 1.25) + ``tx_latency`` = 52.25 + ``tx_latency``
 
-The residence counter takes the correction in full (ns x 2^16). The PTP time has whole nanoseconds and truncates, so its correction is the residence correction plus 1 ns, rounded down to whole nanoseconds, and a second borrow or carry is handled. The 56 ns is seven port periods at the nominal rate. The timestamp pipeline takes four core cycles after the sample. ``tx_ts_o`` is valid 6 to 7 core cycles after the edge that drives the first preamble byte, long before the MAC needs the third data word.
+The residence counter takes the correction in full (ns x 2^16). The timestamper takes its fixed correction as a parameter and can add a further offset read with each event, which only the 10 Gb/s MAC uses (10 Gb/s MAC note, section Timestamps). The PTP time has whole nanoseconds and truncates, so its correction is the residence correction plus 1 ns, rounded down to whole nanoseconds, and a second borrow or carry is handled. The 56 ns is seven port periods at the nominal rate. The timestamp pipeline takes four core cycles after the sample. ``tx_ts_o`` is valid 6 to 7 core cycles after the edge that drives the first preamble byte, long before the MAC needs the third data word.
 
 On receive the timestamp waits in a four-entry queue until its frame's sof word leaves. Timestamps are numbered in event order, and the receive side writes the frame's SFD count into its sof word. A sof word is held until the timestamp with its number has been made (a frame of a few bytes can reach the core side before its timestamp), then it takes that timestamp if the queue still has it. The queue can only be full when frames shorter than 64 bytes pile up behind a stalled reader. Such a frame leaves with ``rx_ts_o.valid`` low, and frames never take another frame's timestamp.
 
@@ -163,6 +166,26 @@ The core side also gives ``tx_level``, the number of words the transmit FIFO hol
 ``tx_evt`` reports ``frame`` for every frame that reaches its FCS, ``errored`` for those with a complemented FCS, and ``underrun``. A frame cut by a core reset reports neither ``frame`` nor ``errored``, because its end would reach counters that the reset has just cleared. The events cross through toggle synchronizers and are delayed one core cycle.
 
 ``reset_drop`` counts the frames that a transmit reset keeps from finishing, and is raised on the core side. A frame is pending from the cycle its sof word enters the FIFO until its ``frame`` event. The first cycle of a flush moves every pending frame to a lost count, and a sof word taken from ``tx_i`` and dropped while ``tx_in_reset`` is high adds one more. The lost count gives one ``reset_drop`` per cycle until it is empty. Since ``frame`` events are dropped during the flush, a frame whose FCS ended just before the reset counts as lost instead, and every frame taken from ``tx_i`` since the last core reset counts once in ``frame`` or ``reset_drop``. Both counts are five bits wide, enough for 16 one-word frames in the FIFO, two in the stage and one on the wire. The bound checker asserts that neither count overflows, that no ``frame`` event finds nothing pending, and that the lost count is empty within 40 cycles of the flush.
+
+Idle state
+----------
+
+``idle`` is high when all of these hold:
+
+- ``rx_open`` has been low for 96 core cycles (240 ns);
+- the receive FIFO is empty, no word waits on ``rx_o`` and no frame is open there;
+- the transmit input register and FIFO are empty, ``tx_pending`` is zero and no lost frame is still being counted.
+
+It is registered once and is low during core reset and for 97 cycles after it. Every instance drives it, and the top uses only that of port 4, where it gates a change of ``XG_CTRL.ATTACH``.
+
+The wait on ``rx_open`` is there because a frame on the receive pins is seen only when its first word reaches the FIFO, up to about 20 port cycles (160 ns) after its preamble began. A frame whose preamble started just before ``rx_open`` fell is still taken, and without the wait the MAC could report idle before that frame appears.
+
+Port 4 attachment
+-----------------
+
+Port 4 has two MACs, this one on GMII and ``rsp_xmac`` on XGMII, and ``rsp_attach_mux`` in the top connects one of them to the core. ``XG_CTRL.ATTACH`` selects, and the register block lets it change only while port 4 is out of service and both MACs are idle. The selected MAC gets the port's ``rx_open`` and transmit stream, and its receive stream, timestamps, events, reset levels and ``tx_level`` go to the core, so the classifier, the rewriter, peer delay, the buffer reader and the counters all see the one port 4. The other MAC gets ``rx_open`` low and no transmit word, its receive stream is drained, and its events are dropped. ``XG_STATUS.IDLE`` is the AND of both ``idle`` outputs.
+
+The select is a register that follows ``ATTACH`` only at a frame boundary of both core streams and only when no word is stalled on either of them. In the cycle before it flips, neither MAC is connected. This matters because ``idle`` is registered and reaches the register block a few cycles after a word has passed, so a frame offered in that window could otherwise be split between the two MACs. The events of such a last frame still come from the old MAC after the flip and are dropped, which is the only loss the window can cause. ``rsp_attach_mux_chk`` asserts that the select changes only after a quiet cycle at a frame boundary, that nothing is handed over in the quiet cycle, and that the unselected MAC gets no transmit word and no ``rx_open``.
 
 Resets
 ------
