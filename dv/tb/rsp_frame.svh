@@ -6,6 +6,10 @@
 //   f.fcs_bad, f.er_at  corrupt the FCS, or assert rx_er on data byte er_at, when a PHY sends it
 //   f.preamble, f.gap   0x55 bytes ahead of the SFD and idle bytes after the FCS
 //   f.sfd_time          set by a monitor: the clock edge at which the receiver samples the SFD
+//   f.lane              XGMII start lane to send in (-1 where the gap puts it), or the one seen
+//   f.ctrl_at, f.ctrl_char  XGMII control character sent in place of data byte ctrl_at
+//   f.cut, f.sfd_lane   seen on XGMII: ended by a control character other than terminate, and
+//                       the lane of the SFD
 //   f.fcs_ok, f.fcs_seen, f.er_seen, f.sfd_seen  set by a monitor on frames seen on a wire
 //   rsp_frame::crc32(bytes), f.fcs(), f.get16(at), f.put16(at, v), f.copy(), f.same(other)
 
@@ -17,6 +21,9 @@ class rsp_frame;
   int             er_at     = -1;
   int             preamble  = 7;
   int             gap       = 12;
+  int             lane      = -1;
+  int             ctrl_at   = -1;
+  byte unsigned   ctrl_char = 8'h07;
 
   // SEEN ON A WIRE
   realtime        sfd_time;
@@ -24,6 +31,8 @@ class rsp_frame;
   bit      [31:0] fcs_seen;
   bit             er_seen;
   bit             sfd_seen;
+  bit             cut;
+  int             sfd_lane;
   int             node;
   int             port;
   int             id;
@@ -78,6 +87,11 @@ class rsp_frame;
     other.er_at = er_at;
     other.preamble = preamble;
     other.gap = gap;
+    other.lane = lane;
+    other.ctrl_at = ctrl_at;
+    other.ctrl_char = ctrl_char;
+    other.cut = cut;
+    other.sfd_lane = sfd_lane;
     other.sfd_time = sfd_time;
     other.fcs_ok = fcs_ok;
     other.fcs_seen = fcs_seen;

@@ -23,40 +23,17 @@
 // received ones. Frames have their FCS removed and checked. Each port writes n<node>_p<port>_in
 // and _out pcap files into the run folder.
 
-class rsp_gmii_phy;
+class rsp_gmii_phy extends rsp_phy;
   virtual rsp_gmii_tb_if vif;
-  int                    node;
-  int                    port;
   bit                    linked;
-
-  real                   rx_ppm;
-  real                   tx_ppm;
-  realtime               rx_phase;
-  realtime               tx_phase;
-
   mailbox #(rsp_frame)   pending;
-  int                    queued;
-  rsp_frame              received[$];
-  rsp_frame              delivered[$];
-  rsp_pcap               pcap_out;
-  rsp_pcap               pcap_in;
-  int                    sent_count;
-  realtime               last_rx_edge     = -1.0;
   bit                    aborting;
-  bit                    sending;
-
-  // Values at the start of the time step in which they last changed
-  realtime               held_at          = -1.0;
-  int                    held_queued;
-  int                    held_received;
-  int                    held_delivered;
-  bit                    held_sending;
-  realtime               held_rx_edge;
 
   function new(virtual rsp_gmii_tb_if vif, int node, int port);
     this.vif  = vif;
     this.node = node;
     this.port = port;
+    byte_time = 8.0;
     pending   = new();
     vif.cut   = 1'b0;
     vif.link  = 1'b0;
@@ -72,22 +49,17 @@ class rsp_gmii_phy;
   endfunction
 
   // Ends the frame being sent at the next clock edge, without its remaining bytes and gap
-  function void abort();
+  virtual function void abort();
     rsp_tb_stimulus::line($sformatf("n%0d p%0d abort", node, port));
     aborting = 1'b1;
   endfunction
 
-  function void open_pcap(string dir);
+  virtual function void open_pcap(string dir);
     pcap_out = new($sformatf("%s/n%0d_p%0d_out.pcap", dir, node, port));
     pcap_in  = new($sformatf("%s/n%0d_p%0d_in.pcap", dir, node, port));
   endfunction
 
-  function void close_pcap();
-    if (pcap_out != null) pcap_out.close();
-    if (pcap_in != null) pcap_in.close();
-  endfunction
-
-  function void send(rsp_frame frame);
+  virtual function void send(rsp_frame frame);
     if (linked) begin
       rsp_tb_log::error($sformatf("n%0d p%0d is cabled to a peer and takes no frame",
                                   node, port));
@@ -112,72 +84,15 @@ class rsp_gmii_phy;
     vif.cable_delay = delay;
   endfunction
 
-  function void clear();
-    received.delete();
-    delivered.delete();
-    held_received  = 0;
-    held_delivered = 0;
-  endfunction
-
-  // SETTLED VALUES
-  // The driver, the monitors and the clock change these on clock edges. Another process that
-  // reads them in the same time step would see the old or the new value depending on which ran
-  // first, so pollers read the value from before the time step instead, as a clocking block
-  // samples its inputs. send() and clear() come from the caller, which polls next, so they count
-  // in the settled values at once.
-  function void hold();
-    if (held_at == $realtime) return;
-    held_at = $realtime;
-    held_queued = queued;
-    held_received = received.size();
-    held_delivered = delivered.size();
-    held_sending = sending;
-    held_rx_edge = last_rx_edge;
-  endfunction
-
-  function int settled_queued();
-    return held_at == $realtime ? held_queued : queued;
-  endfunction
-
-  function bit settled_sending();
-    return held_at == $realtime ? held_sending : sending;
-  endfunction
-
-  function int settled_received();
-    return held_at == $realtime ? held_received : received.size();
-  endfunction
-
-  function int settled_delivered();
-    return held_at == $realtime ? held_delivered : delivered.size();
-  endfunction
-
-  function realtime settled_rx_edge();
-    return held_at == $realtime ? held_rx_edge : last_rx_edge;
-  endfunction
-
-  task wait_idle(realtime max_ns = 1e6);
-    realtime limit = $realtime + max_ns;
-    while (settled_queued() != 0 && $realtime < limit) #8ns;
-    if (settled_queued() != 0)
-      rsp_tb_log::error($sformatf("n%0d p%0d: %0d frames still queued", node, port,
-                                  settled_queued()));
-  endtask
-
-  task automatic wait_received(int count, realtime max_ns, output bit ok);
-    realtime limit = $realtime + max_ns;
-    while (settled_received() < count && $realtime < limit) #8ns;
-    ok = settled_received() >= count;
-  endtask
-
-  task tx_cycles(int count);
+  virtual task tx_cycles(int count);
     repeat (count) @(posedge vif.tx_clk);
   endtask
 
-  task rx_cycles(int count);
+  virtual task rx_cycles(int count);
     repeat (count) @(posedge vif.line_clk);
   endtask
 
-  task start();
+  virtual task start();
     vif.rx_clk = 1'b0;
     vif.tx_clk = 1'b0;
     vif.rxd = 8'h00;

@@ -5,6 +5,7 @@
 //   sw.reset_core(cycles)       core reset alone, released on a core clock edge
 //   sw.reset_rx(port, cycles)   one port's receive reset alone, on its receive clock
 //   sw.reset_tx(port, cycles)   one port's transmit reset alone, on its transmit clock
+//   sw.reset_xgmii_rx(cycles), sw.reset_xgmii_tx(cycles)  the same for the XGMII of port 4
 //   sw.cycles(n)                wait n core clock edges
 //   sw.cycle_count              core clock edges since time 0
 //   sw.released_at              the edge on which the last core reset was released
@@ -18,6 +19,7 @@ class rsp_node;
   longint                cycle_count;
   realtime               released_at;  // edge that released the last core reset
   rsp_gmii_phy           phys                                                   [rsp_pkg::NUM_GMII];
+  rsp_xgmii_phy          xphy;
 
   function new(virtual rsp_node_tb_if vif, int node);
     this.vif = vif;
@@ -26,6 +28,8 @@ class rsp_node;
     vif.rst_n = 1'b0;
     vif.rx_rst_n = '0;
     vif.tx_rst_n = '0;
+    vif.xgmii_rx_rst_n = 1'b0;
+    vif.xgmii_tx_rst_n = 1'b0;
   endfunction
 
   task start();
@@ -51,6 +55,8 @@ class rsp_node;
     vif.rst_n <= 1'b0;
     vif.rx_rst_n <= '0;
     vif.tx_rst_n <= '0;
+    vif.xgmii_rx_rst_n <= 1'b0;
+    vif.xgmii_tx_rst_n <= 1'b0;
     cycles(hold);
     for (int port = 0; port < rsp_pkg::NUM_GMII; port++) begin
       @(posedge phys[port].vif.line_clk);
@@ -58,6 +64,10 @@ class rsp_node;
       @(posedge phys[port].vif.tx_clk);
       vif.tx_rst_n[port] <= 1'b1;
     end
+    @(posedge xphy.vif.rx_clk);
+    vif.xgmii_rx_rst_n <= 1'b1;
+    @(posedge xphy.vif.tx_clk);
+    vif.xgmii_tx_rst_n <= 1'b1;
     @(posedge vif.clk);
     vif.rst_n <= 1'b1;
     released_at = $realtime;
@@ -86,5 +96,21 @@ class rsp_node;
     vif.tx_rst_n[port] <= 1'b0;
     repeat (hold) @(posedge phys[port].vif.tx_clk);
     vif.tx_rst_n[port] <= 1'b1;
+  endtask
+
+  task reset_xgmii_rx(int hold = 8);
+    rsp_tb_stimulus::line($sformatf("n%0d xg receive reset %0d cycles", node, hold));
+    @(posedge xphy.vif.rx_clk);
+    vif.xgmii_rx_rst_n <= 1'b0;
+    repeat (hold) @(posedge xphy.vif.rx_clk);
+    vif.xgmii_rx_rst_n <= 1'b1;
+  endtask
+
+  task reset_xgmii_tx(int hold = 8);
+    rsp_tb_stimulus::line($sformatf("n%0d xg transmit reset %0d cycles", node, hold));
+    @(posedge xphy.vif.tx_clk);
+    vif.xgmii_tx_rst_n <= 1'b0;
+    repeat (hold) @(posedge xphy.vif.tx_clk);
+    vif.xgmii_tx_rst_n <= 1'b1;
   endtask
 endclass

@@ -7,6 +7,8 @@ interface rsp_node_tb_if;
   logic                rst_n;
   logic [NUM_GMII-1:0] rx_rst_n;
   logic [NUM_GMII-1:0] tx_rst_n;
+  logic                xgmii_rx_rst_n;
+  logic                xgmii_tx_rst_n;
   logic                pps;
   logic                sample_pulse;
   logic                irq;

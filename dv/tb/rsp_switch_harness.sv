@@ -108,6 +108,10 @@ module rsp_switch_harness #(
       end
     end
 
+    rsp_xgmii_tb_if xgmii_if ();
+
+    initial rsp_tb_env::xphys[k] = new(xgmii_if, k);
+
     rsp_top dut (
         .clk          (node_if.clk),
         .rst_n        (node_if.rst_n),
@@ -121,6 +125,14 @@ module rsp_switch_harness #(
         .gmii_txd     (gmii_txd),
         .gmii_tx_en   (gmii_tx_en),
         .gmii_tx_er   (gmii_tx_er),
+        .xgmii_rx_clk  (xgmii_if.rx_clk),
+        .xgmii_rx_rst_n(node_if.xgmii_rx_rst_n),
+        .xgmii_rxd     (xgmii_if.rxd),
+        .xgmii_rxc     (xgmii_if.rxc),
+        .xgmii_tx_clk  (xgmii_if.tx_clk),
+        .xgmii_tx_rst_n(node_if.xgmii_tx_rst_n),
+        .xgmii_txd     (xgmii_if.txd),
+        .xgmii_txc     (xgmii_if.txc),
         .s_axis_tvalid(s_axis_if.tvalid),
         .s_axis_tready(s_axis_if.tready),
         .s_axis_tdata (s_axis_if.tdata),
@@ -171,6 +183,9 @@ module rsp_switch_harness #(
         sw.phys[p].open_pcap(rsp_tb_env::run_dir);
         sw.phys[p].start();
       end
+      sw.xphy = rsp_tb_env::xphy(k);
+      sw.xphy.open_pcap(rsp_tb_env::run_dir);
+      sw.xphy.start();
       sw.start();
       rsp_tb_env::host_tx(k).start();
       rsp_tb_env::host_rx(k).start();

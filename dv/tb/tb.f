@@ -1,5 +1,6 @@
 +incdir+dv/tb
 dv/tb/rsp_gmii_tb_if.sv
+dv/tb/rsp_xgmii_tb_if.sv
 dv/tb/rsp_apb_tb_if.sv
 dv/tb/rsp_axis_tb_if.sv
 dv/tb/rsp_node_tb_if.sv

@@ -20,6 +20,7 @@ module tb_top;
     rsp_tb_stimulus::close();
     for (int k = 0; k < rsp_tb_env::num_nodes; k++) begin
       for (int p = 0; p < NUM_GMII; p++) rsp_tb_env::phy(k, p).close_pcap();
+      rsp_tb_env::xphy(k).close_pcap();
     end
     if (rsp_tb_log::errors == 0) begin
       $display("TEST %s PASSED", rsp_tb_log::test_name);

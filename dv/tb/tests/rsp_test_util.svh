@@ -209,6 +209,11 @@ task automatic wait_quiet(int node, realtime quiet = 4000, realtime max_ns = 400
       total += phy.settled_received() + phy.settled_delivered() + phy.settled_queued();
       busy |= phy.vif.tx_en === 1'b1 || phy.vif.line_dv === 1'b1;
     end
+    begin
+      rsp_xgmii_phy xphy = rsp_tb_env::xphy(node);
+      total += xphy.settled_received() + xphy.settled_delivered() + xphy.settled_queued();
+      busy |= xphy.settled_sending() || xphy.active[0] || xphy.active[1];
+    end
     if (total != last_total || busy) begin
       last_total  = total;
       still_since = $realtime;
@@ -225,6 +230,7 @@ task automatic check_pcaps();
   int status;
   for (int k = 0; k < rsp_tb_env::num_nodes; k++) begin
     for (int p = 0; p < NUM_GMII; p++) rsp_tb_env::phy(k, p).close_pcap();
+    rsp_tb_env::xphy(k).close_pcap();
   end
   status = $system({"python3 dv/tests/check_pcap.py ", rsp_tb_env::run_dir});
   rsp_tb_env::check(status == 0, $sformatf("pcap check failed (exit %0d)", status));

@@ -38,6 +38,7 @@
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
 `include "tests/cov_tests.svh"
+`include "tests/xgmii_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -162,6 +163,7 @@ function automatic bit select_test(string name);
     "queue_full": rsp_tb_env::budget = 200_000;
     "redbox_prp_repeat": rsp_tb_env::budget = 200_000;
     "quadbox_roles": rsp_tb_env::budget = 200_000;
+    "xgmii_phy_loop": rsp_tb_env::budget = 200_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -289,6 +291,7 @@ task automatic run_test(string name);
     "queue_full": test_queue_full();
     "redbox_prp_repeat": test_redbox_prp_repeat();
     "quadbox_roles": test_quadbox_roles();
+    "xgmii_phy_loop": test_xgmii_phy_loop();
     default: ;
   endcase
 endtask
