@@ -10,19 +10,22 @@ localparam bit [15:0] REG_IRQ_MASK = 16'h0010;
 localparam bit [15:0] REG_COMMIT = 16'h0014;
 localparam bit [15:0] REG_DOMAIN = 16'h0018;
 localparam bit [15:0] REG_FORGET_TIME = 16'h0020;
-localparam bit [15:0] REG_LOCAL_QUOTA = 16'h0024;
+localparam bit [15:0] REG_HOST_QUOTA = 16'h0024;
 localparam bit [15:0] REG_GEN_RESERVE = 16'h0028;
 localparam bit [15:0] REG_RING_LIMIT = 16'h002C;
 localparam bit [15:0] REG_LOCAL_LIMIT = 16'h0030;
 localparam bit [15:0] REG_HOLD_TIME = 16'h0040;
+localparam bit [15:0] REG_IL0_QUOTA = 16'h0048;
+localparam bit [15:0] REG_IL1_QUOTA = 16'h004C;
 
 localparam bit [31:0] ID_VALUE = 32'h5253_5048;
-localparam bit [31:0] VERSION_VALUE = 32'h0003_0000;
+localparam bit [31:0] VERSION_VALUE = 32'h0004_0000;
 localparam int STATUS_INIT_DONE = 0;
 localparam int STATUS_COMMIT_PENDING = 1;
 localparam int STATUS_SWEEP_BUSY = 2;
 localparam int IRQ_INIT_DONE = 0;
 localparam int IRQ_COMMIT_DONE = 1;
+localparam int IRQ_LINK_FAULT = 5;
 
 // TIME
 localparam bit [15:0] REG_TIME_STATUS = 16'h0100;
@@ -42,6 +45,20 @@ localparam bit [15:0] REG_SNAP_RES_LO = 16'h0144;
 localparam bit [15:0] REG_SNAP_SEC_HI = 16'h0148;
 localparam bit [15:0] REG_SNAP_SEC_LO = 16'h014C;
 localparam bit [15:0] REG_SNAP_NS = 16'h0150;
+
+// XG
+localparam bit [15:0] REG_XG_CTRL = 16'h0200;
+localparam bit [15:0] REG_XG_STATUS = 16'h0204;
+localparam bit [15:0] REG_XG_LOCAL_FAULTS = 16'h0210;
+localparam bit [15:0] REG_XG_REMOTE_FAULTS = 16'h0214;
+localparam bit [15:0] REG_XG_TX_DRAINED = 16'h0218;
+
+localparam bit [31:0] XG_ATTACH = 32'h1;
+localparam int XG_LOCAL_FAULT = 0;
+localparam int XG_REMOTE_FAULT = 1;
+localparam int XG_IDLE = 2;
+localparam int XG_RX_IN_RESET = 8;
+localparam int XG_TX_IN_RESET = 9;
 
 // PORT, at 0x1000 + port x 0x40
 localparam bit [15:0] REG_PORT_CTRL = 16'h0000;

@@ -24,15 +24,22 @@ function automatic void register_table(ref reg_desc_t regs[$]);
   add_reg(regs, REG_ID, ID_VALUE, 0, 1'b1);
   add_reg(regs, REG_VERSION, VERSION_VALUE, 0, 1'b1);
   add_reg(regs, REG_STATUS, 0, 0, 1'b1, ~32'h1);
-  add_reg(regs, REG_IRQ_MASK, 0, 32'h1F);
+  add_reg(regs, REG_IRQ_MASK, 0, 32'h3F);
   add_reg(regs, REG_DOMAIN, 0, 0, 1'b1);
   add_reg(regs, REG_FORGET_TIME, 32'h2626, 32'hFFFF);
-  add_reg(regs, REG_LOCAL_QUOTA, 32'h400, 32'hFFF);
+  add_reg(regs, REG_HOST_QUOTA, 32'h200, 32'hFFF);
+  add_reg(regs, REG_IL0_QUOTA, 32'h200, 32'hFFF);
+  add_reg(regs, REG_IL1_QUOTA, 32'h200, 32'hFFF);
   add_reg(regs, REG_GEN_RESERVE, 32'h10, 32'hFF);
   add_reg(regs, REG_RING_LIMIT, 32'h400, 32'hFFF);
   add_reg(regs, REG_LOCAL_LIMIT, 32'h200, 32'hFFF);
   add_reg(regs, REG_HOLD_TIME, 32'd977, 32'hFFF);
+  add_reg(regs, REG_XG_CTRL, 0, XG_ATTACH);
   add_reg(regs, REG_TIME_STATUS, 0, 0, 1'b1);
+  add_reg(regs, REG_XG_STATUS, 0, 0, 1'b1, 32'h3);
+  add_reg(regs, REG_XG_LOCAL_FAULTS, 0, 0, 1'b1);
+  add_reg(regs, REG_XG_REMOTE_FAULTS, 0, 0, 1'b1);
+  add_reg(regs, REG_XG_TX_DRAINED, 0, 0, 1'b1);
   add_reg(regs, REG_SET_SEC_HI, 0, 32'hFFFF);
   add_reg(regs, REG_SET_SEC_LO, 0, '1);
   add_reg(regs, REG_SET_NS, 0, '1);
@@ -105,6 +112,10 @@ function automatic void error_addresses(ref bit [15:0] list[$]);
       16'h0030 + 16'h0100,
       16'h0154,
       16'h01FC,
+      16'h0208,
+      16'h020C,
+      16'h021C,
+      16'h02FC,
       16'h100C,
       16'h101C,
       16'h11B0,

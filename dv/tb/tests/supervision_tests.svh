@@ -533,7 +533,7 @@ task automatic test_sup_host_flood();
 
   bring_up(0);
   setup_hsr(0, NODE_ADDR);
-  rsp_tb_env::apb(0).write_ok(REG_LOCAL_QUOTA, 32'd40);
+  rsp_tb_env::apb(0).write_ok(REG_HOST_QUOTA, 32'd40);
   sup_configure(0, NODE_ADDR, SUP_FLOOD_INTERVAL_US, 8'h00, 6'h3F);
   model = sup_models[0];
 
