@@ -36,8 +36,9 @@ class rsp_xgmii_phy extends rsp_phy;
 
   // MONITOR RESULTS, INDEXED 0 FOR THE RECEIVE LINES AND 1 FOR THE TRANSMIT LINES
   int starts[2][2];  // frames started in lane 0 and lane 4
-  int gap_min[2];  // idle characters after a terminate
-  longint gap_sum[2];  // gaps counted with their terminate
+  int gap_min[2];  // gaps count the terminate and the idles up to the next start
+  int gap_max[2];
+  longint gap_sum[2];
   int gap_count[2];
   int sequences[2][2];  // local and remote fault sequences
   realtime last_sequence[2][2];
@@ -138,6 +139,7 @@ class rsp_xgmii_phy extends rsp_phy;
     for (int side = 0; side < 2; side++) begin
       starts[side] = '{0, 0};
       gap_min[side] = 1 << 30;
+      gap_max[side] = 0;
       gap_sum[side] = 0;
       gap_count[side] = 0;
       sequences[side] = '{0, 0};
@@ -316,14 +318,14 @@ class rsp_xgmii_phy extends rsp_phy;
   endfunction
 
   // The gap counts the terminate. The deficit idle count keeps its average at frame.gap, and
-  // a PCS may then add or remove four idles as long as five remain after the terminate.
+  // a PCS may then add or remove four idles as long as the gap stays at five or more.
   function void end_frame(int lane, bit cut);
     int gap = current.gap < 1 ? 1 : current.gap;
     int rest;
     if (!cut) begin
       rest = (lane + gap) % 4;
       if (dic && rest != 0) begin
-        if (deficit + rest <= 3) begin
+        if (deficit + rest <= 3 && gap - rest >= 2) begin
           gap -= rest;
           deficit += rest;
         end else begin
@@ -333,7 +335,7 @@ class rsp_xgmii_phy extends rsp_phy;
       end
       if (pcs_percent > 0 && $urandom_range(99) < pcs_percent) begin
         if ($urandom_range(1) == 0) gap += 4;
-        else if (gap - 4 >= 6) gap -= 4;
+        else if (gap - 4 >= 5) gap -= 4;
       end
       gap_left = gap - 1;
     end
@@ -405,8 +407,10 @@ class rsp_xgmii_phy extends rsp_phy;
           if (since_terminate[transmit] > 0) begin
             gap_sum[transmit] += since_terminate[transmit];
             gap_count[transmit]++;
-            if (since_terminate[transmit] - 1 < gap_min[transmit])
-              gap_min[transmit] = since_terminate[transmit] - 1;
+            if (since_terminate[transmit] < gap_min[transmit])
+              gap_min[transmit] = since_terminate[transmit];
+            if (since_terminate[transmit] > gap_max[transmit])
+              gap_max[transmit] = since_terminate[transmit];
           end
           since_terminate[transmit] = -1;
           active[transmit] = 1'b1;

@@ -71,10 +71,10 @@ endfunction
 
 task automatic test_xgmii_phy_loop();
   rsp_xgmii_phy phy = rsp_tb_env::xphy(0);
-  rsp_frame     sent                      [$];
+  rsp_frame     sent[$];
   realtime      edge0;
-  int           base;
-  int           lengths                   [$];
+  real          average;
+  real          slack;
 
   bring_up(0);
   phy.clear();
@@ -97,16 +97,12 @@ task automatic test_xgmii_phy_loop();
     if (i >= sent.size()) break;
     xgmii_check_delivered($sformatf("back to back %0d", i), sent[i], phy.delivered[i], 0, edge0);
   end
-  rsp_tb_env::check(phy.gap_count[0] == sent.size() - 1 && phy.gap_average(0
-                    ) >= 12.0 - 3.0 / phy.gap_count[0] && phy.gap_average(0
-                    ) <= 12.0 + 3.0 / phy.gap_count[0] && phy.gap_min[0] >= 8, $sformatf(
-                    "%0d gaps, average %0.3f, fewest idles after a terminate %0d",
-                    phy.gap_count[0],
-                    phy.gap_average(
-                        0
-                    ),
-                    phy.gap_min[0]
-                    ));
+  average = phy.gap_average(0);
+  slack = 3.0 / phy.gap_count[0];
+  rsp_tb_env::check(phy.gap_count[0] == sent.size() - 1 && average >= 12.0 - slack &&
+                    average <= 12.0 + slack && phy.gap_min[0] >= 9 && phy.gap_max[0] <= 15,
+                    $sformatf("%0d gaps, average %0.3f, from %0d to %0d bytes", phy.gap_count[0],
+                              average, phy.gap_min[0], phy.gap_max[0]));
   rsp_tb_env::check(phy.starts[0][0] > 0 && phy.starts[0][1] > 0, $sformatf(
                     "starts in lane 0 and 4: %0d and %0d", phy.starts[0][0], phy.starts[0][1]));
 
@@ -133,8 +129,8 @@ task automatic test_xgmii_phy_loop();
       xgmii_check_delivered($sformatf("lane rule %0d frame %0d", rule, i), sent[i],
                             phy.delivered[i], 2'(rule), edge0);
     end
-    rsp_tb_env::check(phy.gap_min[0] >= 5, $sformatf(
-                      "lane rule %0d: %0d idles after a terminate", rule, phy.gap_min[0]));
+    rsp_tb_env::check(phy.gap_min[0] >= 5, $sformatf("lane rule %0d: gap of %0d bytes", rule,
+                                                     phy.gap_min[0]));
   end
   phy.start_lane  = 8;
   phy.pcs_percent = 0;
