@@ -128,6 +128,7 @@ class rsp_model_node;
   bit ptp_to_host;
   bit [rsp_pkg::NUM_GMII-1:0] sup_to_host;  // SUP_TO_HOST
   longint link_delay[rsp_pkg::NUM_GMII];  // ns * 2^16 added to forwarded event messages
+  realtime byte_time[rsp_pkg::NUM_GMII];  // 0.8 ns on port 4 while it runs on XGMII
   bit [15:0] seq;
   bit seq_from_reset = 1'b0;  // take the counter as zero after reset instead of from the first tag
 
@@ -186,6 +187,7 @@ class rsp_model_node;
       cut_through[q] = 1'b1;
     end
     foreach (enable[p]) enable[p] = 1'b1;
+    foreach (byte_time[p]) byte_time[p] = 8ns;
 
     // LAN B on port B of each pair, as the tests configure it
     foreach (lan[p]) lan[p] = p < rsp_pkg::NUM_RING && p[0];
@@ -482,8 +484,9 @@ class rsp_model_node;
     rx.frame = frame;
     rx.good = frame_good(frame);
     rx.key = key_of(frame);
-    rx.hdr_time = frame.sfd_time + hdr_bytes * 8ns + hdr_delay;
-    rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * 8ns + end_delay;
+    rx.hdr_time = frame.sfd_time + hdr_bytes * byte_time[port] + hdr_delay;
+    rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * byte_time[port] +
+        end_delay;
     if (frame.has_hsr() || frame.has_prp()) key_frames[rx.key].push_back(rx);
     port_frames[port].push_back(rx);
     hdr.at   = rx.hdr_time;

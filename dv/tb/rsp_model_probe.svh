@@ -57,12 +57,11 @@ class rsp_model_probe;
       rsp_tb_pkg::rsp_axis_source source = rsp_tb_pkg::rsp_tb_env::host_tx(node);
 
       for (int port = 0; port < rsp_pkg::NUM_GMII; port++) begin
-        rsp_tb_pkg::rsp_gmii_phy phy = rsp_tb_pkg::rsp_tb_env::phy(node, port);
+        rsp_tb_pkg::rsp_phy phy = rsp_tb_pkg::rsp_tb_env::port(node, port);
+        string pcap = phy.byte_time < 1.0 ? $sformatf("n%0d_xg_out", node) :
+            $sformatf("n%0d_p%0d_out", node, port);
         foreach (phy.delivered[i]) board.note_rx(node, port, from_tb(phy.delivered[i]));
-        foreach (phy.received[i]) begin
-          board.note_tx(node, port, from_tb(phy.received[i]), $sformatf("n%0d_p%0d_out", node, port
-                        ), i + 1);
-        end
+        foreach (phy.received[i]) board.note_tx(node, port, from_tb(phy.received[i]), pcap, i + 1);
       end
 
       foreach (sink.packets[i]) begin

@@ -117,7 +117,7 @@ endtask
 
 // Frames with this source and these bytes (tag or trailer aside) that left a port with a good FCS
 function automatic int redbox_count(int node, int port, bit [47:0] src, bytes_t bytes);
-  rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+  rsp_phy phy = rsp_tb_env::port(node, port);
   int count = 0;
   foreach (phy.received[i]) begin
     rsp_model_pkg::rsp_model_frame seen;
@@ -378,7 +378,7 @@ task automatic test_redbox_prp_pair();
 
   // Frames from the PRP network never went back into it
   for (int lan = 0; lan < 2; lan++) begin
-    rsp_gmii_phy phy = rsp_tb_env::phy(2 * lan, NUM_RING);
+    rsp_phy phy = rsp_tb_env::port(2 * lan, NUM_RING);
     foreach (phy.received[i]) begin
       bit [47:0] src = phy.received[i].src();
       rsp_tb_env::check(src < DANP_BASE || src >= DANP_BASE + 48'h100, $sformatf(
@@ -431,7 +431,7 @@ task automatic test_redbox_r2_sv();
   // The test means something only when the numbers met
   for (int k = 0; k < rounds; k++) begin
     for (int node = 0; node < 4; node += 2) begin
-      rsp_gmii_phy phy = rsp_tb_env::phy(node, 0);
+      rsp_phy phy = rsp_tb_env::port(node, 0);
       int syncs = 0;
       foreach (phy.received[i]) begin
         rsp_model_pkg::rsp_model_frame seen = rsp_model_pkg::rsp_model_probe::from_tb(
@@ -497,7 +497,7 @@ task automatic test_redbox_host_interlink();
   foreach (sent[i]) begin
     int interlink = NUM_RING + dest[i];
     rsp_gmii_phy ring_phy = rsp_tb_env::phy(0, 2 * dest[i]);
-    rsp_gmii_phy link_phy = rsp_tb_env::phy(0, interlink);
+    rsp_phy link_phy = rsp_tb_env::port(0, interlink);
     int ring_seq = -1;
     int found = 0;
     foreach (ring_phy.received[j]) begin

@@ -33,7 +33,7 @@ endfunction
 
 // The frames a port sent since its last clear, against the expected byte strings
 function automatic void check_sent(string label, int port, bytes_t expected[$]);
-  rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+  rsp_phy phy = rsp_tb_env::port(0, port);
   rsp_tb_env::check(phy.received.size() == expected.size(), $sformatf(
                     "%s: port %0d sent %0d frames, expected %0d", label, port,
                     phy.received.size(), expected.size()));
@@ -56,7 +56,7 @@ function automatic void ring_copies(rsp_frame plain, bit [15:0] seq, output rsp_
 endfunction
 
 function automatic void clear_all_ports(int node);
-  for (int port = 0; port < NUM_GMII; port++) rsp_tb_env::phy(node, port).clear();
+  for (int port = 0; port < NUM_GMII; port++) rsp_tb_env::port(node, port).clear();
   rsp_tb_env::host_rx(node).clear();
 endfunction
 
@@ -100,7 +100,7 @@ task automatic test_redbox_smoke();
   // SAN unicast into the ring, tagged with the node's first number
   clear_all_ports(0);
   frame = data_frame(PEER_ADDR, SAN_ADDR, 100);
-  rsp_tb_env::phy(0, 4).send(frame);
+  rsp_tb_env::port(0, 4).send(frame);
   wait_quiet(0);
   check_sent("interlink unicast", 0, '{tag_bytes(frame, 4'h0, 16'd0)});
   check_sent("interlink unicast", 1, '{tag_bytes(frame, 4'h1, 16'd0)});
@@ -110,7 +110,7 @@ task automatic test_redbox_smoke();
   // SAN group frame: both ring ports with the next number, the host once
   clear_all_ports(0);
   group = data_frame(GROUP_ADDR, SAN_ADDR, 80);
-  rsp_tb_env::phy(0, 4).send(group);
+  rsp_tb_env::port(0, 4).send(group);
   wait_quiet(0);
   check_sent("interlink group", 0, '{tag_bytes(group, 4'h0, 16'd1)});
   check_sent("interlink group", 1, '{tag_bytes(group, 4'h1, 16'd1)});
@@ -120,7 +120,7 @@ task automatic test_redbox_smoke();
   // SAN frame for this node: the host alone, no sequence number taken
   clear_all_ports(0);
   frame = data_frame(NODE_ADDR, SAN_ADDR, 64);
-  rsp_tb_env::phy(0, 4).send(frame);
+  rsp_tb_env::port(0, 4).send(frame);
   wait_quiet(0);
   check_sent("interlink to node", 0, '{});
   check_sent("interlink to node", 1, '{});

@@ -117,7 +117,7 @@ function automatic void ring_phy_send(int node, int port, rsp_model_pkg::rsp_mod
                                       int gap = 12);
   rsp_frame line_frame = rsp_model_pkg::rsp_model_probe::to_tb(frame);
   line_frame.gap = gap;
-  rsp_tb_env::phy(node, port).send(line_frame);
+  rsp_tb_env::port(node, port).send(line_frame);
 endfunction
 
 // Wait until every source is idle and no frame has moved anywhere in the network for a while.
@@ -135,7 +135,7 @@ task automatic ring_drain(realtime quiet = RING_DRAIN, realtime limit = 20ms);
       moved += rsp_tb_env::host_rx(node).settled_packets() + source.settled_sent();
       waiting += source.settled_queued();
       for (int port = 0; port < NUM_GMII; port++) begin
-        rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+        rsp_phy phy = rsp_tb_env::port(node, port);
         moved += phy.settled_received() + phy.settled_delivered();
         waiting += phy.settled_queued();
       end
