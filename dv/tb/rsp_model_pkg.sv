@@ -15,5 +15,6 @@ package rsp_model_pkg;
   `include "rsp_ptp_peer.svh"
   `include "rsp_model_sup.svh"
   `include "rsp_model_reconfig.svh"
+  `include "rsp_model_xg.svh"
 
 endpackage

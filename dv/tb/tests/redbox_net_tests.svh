@@ -15,6 +15,10 @@ task automatic redbox_set(int node, int pair, mode_e mode, bit lan = 1'b0,
   bit [47:0] addr = ring_node_addr(node);
   int interlink = NUM_RING + pair;
   bit [31:0] extra = model.ptp_to_host ? CTRL_PTP_TO_HOST : 0;
+  if (redbox_on_xgmii && pair == 0 && !xgmii_attached(node)) begin
+    xgmii_attach(node, 1'b1);
+    model.byte_time[NUM_RING] = rsp_model_pkg::XG_BYTE_TIME;
+  end
   for (int side = 0; side < 2; side++) begin
     set_port(node, 2 * pair + side, port_ctrl(mode, model.cut_through[pair]) | extra, addr);
   end

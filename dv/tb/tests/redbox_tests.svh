@@ -8,6 +8,7 @@ localparam bit [15:0] PROXY_ENTRY_LO_ADDR = 16'h3010;
 
 // Ports 0, 1 and 4 in the given mode, pair 1 and the host as HSR node ports
 task automatic set_redbox_pair0(int node, mode_e mode);
+  if (redbox_on_xgmii && !xgmii_attached(node)) xgmii_attach(node, 1'b1);
   for (int port = 0; port < NUM_PORTS; port++) begin
     bit in_pair0 = port == 0 || port == 1 || port == 4;
     set_port(node, port, port_ctrl(in_pair0 ? mode : MODE_HSR, 1'b1, port == 1 || port == 3),

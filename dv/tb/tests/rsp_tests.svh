@@ -1,4 +1,5 @@
 `include "tests/rsp_test_util.svh"
+`include "tests/xgmii_tests.svh"
 `include "tests/apb_tests.svh"
 `include "tests/mac_tests.svh"
 `include "tests/time_tests.svh"
@@ -38,7 +39,7 @@
 `include "tests/redbox_link_tests.svh"
 `include "tests/prp_model_tests.svh"
 `include "tests/cov_tests.svh"
-`include "tests/xgmii_tests.svh"
+`include "tests/xgmii_traffic_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -164,6 +165,15 @@ function automatic bit select_test(string name);
     "redbox_prp_repeat": rsp_tb_env::budget = 200_000;
     "quadbox_roles": rsp_tb_env::budget = 200_000;
     "xgmii_phy_loop": rsp_tb_env::budget = 200_000;
+    "xg_line_rate": rsp_tb_env::budget = 8_000_000;
+    "xg_quota_flood": rsp_tb_env::budget = 4_000_000;
+    "xg_reset_rx": rsp_tb_env::budget = 600_000;
+    "xg_reset_tx": rsp_tb_env::budget = 600_000;
+    "xg_attach": rsp_tb_env::budget = 800_000;
+    "xg_commit_midframe": rsp_tb_env::budget = 400_000;
+    "redbox_smoke_xg": rsp_tb_env::budget = 400_000;
+    "redbox_san_ring_xg": rsp_tb_env::budget = 400_000;
+    "redbox_prp_pair_xg": rsp_tb_env::budget = 400_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -292,6 +302,24 @@ task automatic run_test(string name);
     "redbox_prp_repeat": test_redbox_prp_repeat();
     "quadbox_roles": test_quadbox_roles();
     "xgmii_phy_loop": test_xgmii_phy_loop();
+    "xg_line_rate": test_xg_line_rate();
+    "xg_quota_flood": test_xg_quota_flood();
+    "xg_reset_rx": test_xg_reset_rx();
+    "xg_reset_tx": test_xg_reset_tx();
+    "xg_attach": test_xg_attach();
+    "xg_commit_midframe": test_xg_commit_midframe();
+    "redbox_smoke_xg": begin
+      redbox_on_xgmii = 1'b1;
+      test_redbox_smoke();
+    end
+    "redbox_san_ring_xg": begin
+      redbox_on_xgmii = 1'b1;
+      test_redbox_san_ring();
+    end
+    "redbox_prp_pair_xg": begin
+      redbox_on_xgmii = 1'b1;
+      test_redbox_prp_pair();
+    end
     default: ;
   endcase
 endtask

@@ -1,6 +1,12 @@
 // ATTACHMENT OF PORT 4
 localparam int XG_IDLE_WAIT = 20_000;  // core cycles allowed for XG_STATUS.IDLE
 
+bit redbox_on_xgmii;  // the RedBox tests attach port 4 to the XGMII before they set pair 0
+
+function automatic bit xgmii_attached(int node);
+  return rsp_tb_env::xgmii.exists(node) && rsp_tb_env::xgmii[node];
+endfunction
+
 task automatic xgmii_wait_idle(int node, output bit idle);
   rsp_node              sw = rsp_tb_env::node(node);
   rsp_apb_master        apb = rsp_tb_env::apb(node);
