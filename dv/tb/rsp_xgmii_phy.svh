@@ -32,6 +32,7 @@ class rsp_xgmii_phy extends rsp_phy;
   rsp_xgmii_item urgent;
   bit aborting;
   bit stopping;
+  bit closing;
   int wanted_lane = -1;
 
   // MONITOR RESULTS, INDEXED 0 FOR THE RECEIVE LINES AND 1 FOR THE TRANSMIT LINES
@@ -234,6 +235,7 @@ class rsp_xgmii_phy extends rsp_phy;
     // Urgent fault
     if (urgent != null && lane % 4 == 0) begin
       if (current != null) end_frame(lane, 1'b1);
+      if (closing) close_frame();
       filler.delete();
       gap_left = 0;
       if (fault_item != null) finish_item();
@@ -256,6 +258,7 @@ class rsp_xgmii_phy extends rsp_phy;
 
     if (gap_left > 0) begin
       gap_left--;
+      if (gap_left == 0 && closing) close_frame();
       return control(rsp_pkg::XGMII_IDLE);
     end
     if (filler.size() != 0) return filler.pop_front();
@@ -342,6 +345,14 @@ class rsp_xgmii_phy extends rsp_phy;
     current = null;
     hold();
     sending = 1'b0;
+    closing = 1'b1;
+    if (gap_left == 0) close_frame();
+  endfunction
+
+  // A frame leaves the queue once its gap has passed, as on the GMII model
+  function void close_frame();
+    hold();
+    closing = 1'b0;
     sent_count++;
     queued--;
   endfunction
