@@ -149,6 +149,7 @@ class rsp_xgmii_phy extends rsp_phy;
       unknown_words[side] = 0;
       violations[side] = 0;
       violation_text[side] = "";
+      since_terminate[side] = -1;
     end
   endfunction
 
