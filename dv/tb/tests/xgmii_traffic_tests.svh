@@ -13,6 +13,8 @@ class xg_expect;
   int     next[int];
   int     unexpected;
   string  first_unexpected;
+  int     missing;
+  string  first_missing;
 
   function new(string label);
     this.label = label;
@@ -29,10 +31,22 @@ class xg_expect;
     return count;
   endfunction
 
+  // A frame further down a source's list passes over the ones before it, which count missing
   function void see(bytes_t bytes);
     foreach (frames[s]) begin
       if (next[s] < frames[s].size() && frames[s][next[s]] == bytes) begin
         next[s]++;
+        return;
+      end
+    end
+    foreach (frames[s]) begin
+      for (int i = next[s] + 1; i < frames[s].size(); i++) begin
+        if (frames[s][i] != bytes) continue;
+        for (int j = next[s]; j < i; j++) begin
+          missing++;
+          if (first_missing == "") first_missing = bytes_text(frames[s][j], 24);
+        end
+        next[s] = i + 1;
         return;
       end
     end
@@ -41,12 +55,14 @@ class xg_expect;
   endfunction
 
   function void check();
+    rsp_tb_env::check(missing == 0, $sformatf("%s: %0d frames missing, first %s", label, missing,
+                                              first_missing));
     rsp_tb_env::check(unexpected == 0, $sformatf("%s: %0d frames unexpected or out of order, first %s",
                                                  label, unexpected, first_unexpected));
     foreach (frames[s]) begin
       rsp_tb_env::check(next[s] == frames[s].size(), $sformatf(
-                        "%s: %0d of %0d frames from source %0d arrived", label, next[s],
-                        frames[s].size(), s));
+                        "%s: %0d of %0d frames from source %0d came to their turn", label,
+                        next[s], frames[s].size(), s));
     end
   endfunction
 endclass
@@ -207,6 +223,7 @@ task automatic test_xg_line_rate();
   counters_t    earlier[NUM_PORTS];
   counters_t    later[NUM_PORTS];
   realtime      start;
+  bit           host_done = 1'b0;
 
   bring_up(0);
   xg_redbox_setup(0);
@@ -237,8 +254,8 @@ task automatic test_xg_line_rate();
       rsp_tb_env::phy(0, 2).send(round_c);
       rsp_tb_env::phy(0, 3).send(round_d);
       rsp_tb_env::phy(0, 5).send(dropped);
-      to_link.add(0, untagged(to_san0));
-      to_link.add(1, untagged(to_san1));
+      to_link.add(0, padded(untagged(to_san0)));
+      to_link.add(1, padded(untagged(to_san1)));
       to_d.add(2, round_c.data);
       to_c.add(3, round_d.data);
       for (int port = 0; port < 4; port++) sent[port]++;
@@ -279,14 +296,18 @@ task automatic test_xg_line_rate();
         to_link.add(HOST_PORT, padded(frame.data));
         #(4 * rsp_model_pkg::model_wire_time(frame.data.size(), rsp_model_pkg::GMII_BYTE_TIME));
       end
+      host_done = 1'b1;
     end
   join_none
 
-  wait fork;
+  // A wait fork would also wait for the models this thread started
+  wait (host_done);
   for (int port = 0; port < NUM_GMII; port++) rsp_tb_env::port(0, port).wait_idle(20_000_000);
   source.wait_idle(20_000_000);
-  rsp_tb_env::note($sformatf("sources done after %0.1f us, interlink gap %0.3f bytes on average",
-                             ($realtime - start) / 1us, xphy.gap_average(0)));
+  rsp_tb_env::note($sformatf(
+                   "sources done after %0.1f us, interlink gaps %0.3f bytes on average, %0d to %0d, %0d gaps",
+                   ($realtime - start) / 1us, xphy.gap_average(0), xphy.gap_min[0],
+                   xphy.gap_max[0], xphy.gap_count[0]));
   wait_quiet(0, 4000, 2_000_000);
   for (int port = 0; port < NUM_PORTS; port++) read_counters(0, port, later[port]);
 
@@ -487,6 +508,7 @@ task automatic test_xg_reset_rx();
   rsp_axis_sink        host = rsp_tb_env::host_rx(0);
   rsp_model_pkg::rsp_model_link_fault link = new();
   xg_expect            to_host = new("host");
+  xg_expect            learned = new("learning");
   rsp_frame            stream[$];
   rsp_frame            first_frame;
   rsp_frame            next_frame;
@@ -536,7 +558,7 @@ task automatic test_xg_reset_rx();
   sw.cycles(8);
 
   // Mid-frame, with the rest of the frame arriving after it
-  xg_learn_sans(0, XG_SAN_BASE, XGMII_PORT, to_host);
+  xg_learn_sans(0, XG_SAN_BASE, XGMII_PORT, learned);
   host.clear();
   read_counters(0, XGMII_PORT, earlier);
   base = xphy.sent_count;
