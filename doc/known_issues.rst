@@ -24,7 +24,23 @@ Missed targets
 Failing tests
 -------------
 
-``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none. No test of ``make test`` is known to fail, so ``dv/tests/known_issues.txt`` names none.
+``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none.
+
+The tests of the 10 Gb/s interlink fail on this tree, because the XGMII MAC, its attachment to port 4 and the XG registers are not yet on it. ``apb_regs`` fails for the same reason on ``IL0_QUOTA``, ``IL1_QUOTA`` and the XG block, which get ``pslverr``. We also ran them on a merge of this tree with the branches that carry that RTL, which is not a tree of the project, and three of them still failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``xg_line_rate``
+     - One ring frame of 1,022 bytes left port 4 after 72 bytes with a bad FCS, and ``TX_UNDERRUN`` and ``TX_ERRORED`` of port 4 counted it. The specification says a frame for port 4 at 10 Gb/s never underruns (DR15).
+   * - ``xg_quota_flood``
+     - While port 4 flooded pair 0, port 5 lost 20 of 25 frames to ``DROP_QUOTA`` and the host waited up to 87 µs for ``s_axis_tready``, so the quotas are still shared between local sources (DR16).
+   * - ``redbox_san_ring_xg`` and ``redbox_prp_pair_xg``
+     - The model disagrees with the switch on proxy learning and on which LAN copy of a PRP frame is forwarded. The model's decision delays were measured on GMII, so the cause may lie in the model.
+
+``dv/tests/known_issues.txt`` names every test above.
 
 Weaknesses
 ----------

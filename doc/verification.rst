@@ -45,6 +45,12 @@ All models are classes in ``rsp_tb_pkg`` and are reached through ``rsp_tb_env`` 
    * - ``rsp_tb_env::phy(n, port)``
      - ``rsp_gmii_phy``
      - ``send(frame)``, ``abort()``, ``wait_idle(ns)``, ``wait_received(count, ns, ok)``, ``received[$]``, ``delivered[$]``, ``rx_ppm``, ``tx_ppm``, ``rx_phase``, ``tx_phase``, ``set_link(on, node, port)``, ``set_cable(delay)``, ``cut_link(on)``, ``tx_cycles(n)``, ``rx_cycles(n)``, ``clear()``
+   * - ``rsp_tb_env::xphy(n)``
+     - ``rsp_xgmii_phy``
+     - ``send(frame)``, ``abort()``, ``fault(kind, columns [, spacing])``, ``fault_now(kind, columns)``, ``stop_fault()``, ``start_lane``, ``dic``, ``pcs_percent``, ``received[$]``, ``delivered[$]``, ``starts``, ``gap_min``, ``gap_max``, ``gap_average(side)``, ``sequences``, ``idle_words``, ``violations``, ``clear_stats()``
+   * - ``rsp_tb_env::port(n, port)``
+     - ``rsp_phy``
+     - the model of the attachment a port runs on, with the calls both PHY models share
    * - ``rsp_tb_env::apb(n)``
      - ``rsp_apb_master``
      - ``write(addr, data, err [, strb])``, ``read(addr, data, err)``, ``write_ok``, ``read_ok``, ``last_cycles``, ``last_done``
@@ -66,11 +72,16 @@ Frames are ``rsp_frame`` objects. ``rsp_frame::build(dst, src, ethertype, len)``
 GMII ports
   Each PHY model gives the switch its receive and transmit clocks at 125 MHz times (1 + ppm x 10^-6), starting after its phase delay. The offsets are read every half period, so a test can change them while traffic runs. The model records every frame on the receive lines of its port (``delivered``) and every frame the switch transmits (``received``), with the FCS removed and checked (``fcs_ok``, ``fcs_seen``). ``sfd_time`` is the timestamp point of the interface specification: for a delivered frame the rising edge at which the switch samples the SFD, for a received frame the rising edge at which the switch starts driving it. Both lists are also written as pcap files, ``n<node>_p<port>_in.pcap`` and ``n<node>_p<port>_out.pcap`` in the run folder, with link type Ethernet and nanosecond timestamps taken from ``sfd_time``.
 
+XGMII port
+  Every switch has an XGMII model on port 4 beside the GMII one. It gives the switch its receive and transmit clocks at 156.25 MHz times (1 + ppm x 10^-6) and drives a new word 1 ps after each receive edge, so a frame queued in the time step of an edge (such as the one that releases a reset) has its Start sampled at the next edge. A frame starts in lane 0 or 4 where its gap ends (``start_lane`` -1), in a fixed lane (0 or 4) or in a random one (8), and ``frame.lane`` overrides this per frame. ``frame.gap`` counts the Terminate and the idles up to the next Start, the deficit idle count keeps its average, and ``pcs_percent`` adds or removes four idles at random as a PCS does, never below a gap of five. ``er_at`` sends an Error character in place of a data byte and ``ctrl_at`` sends ``ctrl_char``. ``fault`` queues local (1) or remote (2) fault sequences behind the frames, with idle columns between them, and ``fault_now`` cuts the frame being sent at the next column. Both directions are parsed into ``delivered`` and ``received``, with the start lane, SFD lane, gap and a ``cut`` flag for a frame ended by a control character other than Terminate. ``sfd_time`` is the specification's reference point, the receive or transmit edge of the word holding the SFD plus 0.8 ns per lane. Start lanes, gaps, fault sequences, idle words and protocol violations are counted per direction (0 receive, 1 transmit). The pcap files are ``n<node>_xg_in.pcap`` and ``n<node>_xg_out.pcap``.
+
+  ``xgmii_attach(node, on)`` takes port 4 out of service, waits for ``XG_STATUS.IDLE``, writes ``XG_CTRL.ATTACH`` and puts the port back as it was. From then on ``rsp_tb_env::port(node, 4)`` returns the XGMII model, and the probe, ``ring_phy_send``, ``ring_drain``, ``wait_quiet`` and the RedBox helpers use it. The reference model then times port 4 at 0.8 ns per byte (``byte_time``).
+
 Cabling
   ``set_link(1, node, port)`` feeds the receive side of a port from the transmit side of any port of any switch, with the peer's transmit clock as receive clock. ``set_cable(delay)`` delays the peer's clock and lines together by a transport delay (zero by default), so the receiver samples what it would sample without a cable, that much later. It must be called while the port's resets are low. With ``RING`` set, the harness cables port 1 of node k to port 0 of node k+1 and port 3 to port 2, both ways, for the ports in ``RING_PORTS``, and the last node back to node 0. ``cut_link(1)`` shows an idle line to the receiver, which breaks a ring.
 
 Resets
-  Every reset task of ``rsp_node`` changes its reset on an edge of the reset's own clock and returns in the time step that releases it. A frame queued on a clock edge starts at that edge, so a frame sent right after ``reset_rx`` begins its preamble in the first cycle after the reset.
+  Every reset task of ``rsp_node`` (``reset_xgmii_rx`` and ``reset_xgmii_tx`` for the XGMII) changes its reset on an edge of the reset's own clock and returns in the time step that releases it. A frame queued on a clock edge starts at that edge, so a frame sent right after ``reset_rx`` begins its preamble in the first cycle after the reset.
 
 APB
   Requests change on the falling edge of the core clock, half a cycle ahead of the edge that samples them, so a test woken on a rising edge cannot race the switch. The setup phase starts on the first falling edge after the time step of the call, also when a delay of the caller ends on a falling edge. A transfer called right after a core reset is released has its setup phase sampled on the first edge with ``rst_n`` high.
@@ -892,6 +903,67 @@ Assumptions
 - ``PROXY_ENTRY_HI``, ``PROXY_ENTRY_LO`` and ``PROXY_ENTRY_AGE`` sample ``PROXY_INDEX`` two cycles before the read's access phase. We wait four core cycles after writing ``PROXY_INDEX`` so that a read never sees the index before the write.
 - The proxy counters ``PROXY_LEARN_MISS`` and ``PROXY_OVERFLOW`` are read in one access cycle like the other proxy registers. The register table gives two cycles only to the port counters.
 - The ticks of the proxy node table are taken to run from core reset on the core clock, so the model allows an entry to age out anywhere between ``PROXY_FORGET`` - 1 and ``PROXY_FORGET`` ticks after its last learn.
+
+10 Gb/s interlink tests
+-----------------------
+
+These tests run port 4 on the XGMII at 10 Gb/s. Expected frames come from the forwarding tables of the interface specification, computed in the test, and each egress is matched against them with the frames of one source in order and sources free to interleave. Ring copies are matched without their tags, and both copies of a frame must carry one sequence number. The tests live in ``dv/tb/tests/xgmii_traffic_tests.svh`` and the model check of the XGMII model in ``dv/tb/tests/xgmii_tests.svh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Nodes
+     - What it checks
+     - Source
+   * - ``xgmii_phy_loop``
+     - 1
+     - The XGMII model on its own receive lines: 60 frames back to back with the deficit idle count (gap 9 to 15 bytes, 12 on average), fixed lanes with PCS idle insertion and deletion (gap five or more), an Error character, an idle in a frame, a bad FCS, local and remote fault sequences and a fault that cuts a frame. Each SFD time lies on a receive edge plus 0.8 ns per lane. With port 4 on GMII the XGMII transmit lines carry idle only.
+     - the XGMII model, unselected MAC idle
+   * - ``xg_line_rate``
+     - 1
+     - Pair 0 is an HSR-SAN RedBox. Port 4 receives at 10 Gb/s line rate every length from 64 to 128 bytes and a spread up to 1,522 (1 round and 8 spread lengths in CI, 4 and 40 in full), one frame in eight for the host, one in 32 for the ring and the rest for other SAN nodes. Ports 0 and 1 send ring frames for SAN nodes at line rate, which go to the interlink alone, ports 2 and 3 send ring traffic round pair 1 at line rate, port 5 sends at line rate into its HSR pair, which drops it, and the host sends to pair 0 at about 0.25 Gb/s. Every frame reaches its ports whole with good FCS, the XGMII frames are well formed with gaps of 9 bytes or more, ``RX_GOOD`` counts every frame sent, ``TX_FRAMES`` every frame seen, and no error, drop, underrun or reset counter moves.
+     - DR15 (interlink to host, host to interlink, ring to interlink)
+   * - ``xg_quota_flood``
+     - 1
+     - Both pairs are HSR-SAN RedBoxes. Port 4 floods pair 0 at 10 Gb/s (600 frames in CI, 3,000 in full) while the host and port 5 send to pair 1 at about 0.3 and 0.4 Gb/s. Every host and port 5 frame arrives, the host waits at most 2 µs for ``s_axis``, no counter of ports 2, 3, 5 and 6 moves, ``DROP_QUOTA`` of port 4 moves, and the copies of port 4 that did not arrive equal twice ``DROP_QUOTA`` plus ``DROP_NOCELL`` plus ``DROP_CREDIT`` of port 4 and ``DROP_FULL`` of ports 0 and 1. After the ring drains a new frame from port 4 is taken.
+     - DR16
+   * - ``xg_reset_rx``
+     - 1
+     - A local fault is cleared by a receive reset before 128 quiet columns have passed. ``XG_STATUS.RX_IN_RESET`` shows a long reset. A reset 400 bytes into a frame, with the rest arriving after it, and one in the last frame of a stream, followed by a Start in the first cycle after it. The cut frames reach no port and count ``ERRORED``, the first frame after the reset is taken whole or not at all, and every other frame arrives.
+     - XGMII receive reset, link fault
+   * - ``xg_reset_tx``
+     - 1
+     - A transmit reset while port 4 sends a frame, with a register read in the first cycle after it, then a long one. Every lane is idle while the reset is sampled low, a frame is cut, ``TX_FRAMES`` counts the whole frames seen and with ``TX_RESET_DROP`` accounts for every frame handed over, and the last frame leaves whole.
+     - XGMII transmit reset
+   * - ``xg_attach``
+     - 1
+     - A change of ``ATTACH`` is refused with ``pslverr`` while port 4 is in service and while a commit of port 4 waits for an epoch round, and a write of the value held completes. Out of service it is accepted while ring traffic crosses pair 1, which arrives unchanged. On XGMII the GMII MAC of port 4 takes and sends nothing. Back on GMII the XGMII MAC takes nothing, drives idle while it receives a local fault, and the XG counters stay at zero.
+     - Attachment, Where requests meet
+   * - ``xg_commit_midframe``
+     - 1
+     - A commit that moves the node address of port 4 while a 1,518-byte frame for the old address arrives on the XGMII. The commit waits for the frame's end, the frame reaches the host alone under its old set, and the next frame for the old address goes round the ring.
+     - Where requests meet
+   * - ``redbox_smoke_xg``
+     - 1
+     - ``redbox_smoke`` with port 4 on XGMII.
+     - HSR-SAN RedBox
+   * - ``redbox_san_ring_xg``
+     - 4
+     - ``redbox_san_ring`` with port 4 of nodes 0 and 2 on XGMII.
+     - HSR-SAN RedBox, proxy node table
+   * - ``redbox_prp_pair_xg``
+     - 4
+     - ``redbox_prp_pair`` with port 4 of nodes 0 and 2 on XGMII.
+     - HSR-PRP RedBox
+
+Assumptions
+~~~~~~~~~~~
+
+- The gap of the transmit rule is counted from the Terminate to the next Start, Terminate included. We check the lower bound of 9 bytes on every gap. The average and the upper bound of 15 bytes hold only while port 4 has a frame waiting, which the test can't see from the pins, so we do not check them on the switch.
+- Port 4 can only be offered about 3 Gb/s to send (two ring ports and the host), so ``xg_line_rate`` checks transmission at line rate frame by frame and by the absence of underruns and drops, not by a full wire.
+- An interlink frame for another node behind the same interlink goes nowhere and counts nothing but ``RX_GOOD``. A frame dropped by the interlink of an HSR pair counts in no drop counter.
+- In ``xg_attach`` a commit of port 4 is held pending by naming the port again after it copied its set in an epoch round, which the round's sweep keeps open for many APB accesses.
 
 Commit sweep tests
 ------------------
@@ -2000,6 +2072,15 @@ CI runs the longest tests in a shorter form. Such a test takes a frame, round or
    * - ``redbox_prp_pair``
      - ``+frames=8``
      - 8 frames from the PRP network and 8 into it (16 each)
+   * - ``redbox_prp_pair_xg``
+     - ``+frames=8``
+     - as ``redbox_prp_pair``
+   * - ``xg_line_rate``
+     - ``+rounds=1 +spread=8``
+     - one round of 74 lengths on the ring ports and ten on the interlink (4 rounds of 106)
+   * - ``xg_quota_flood``
+     - ``+frames=600``
+     - 600 flood frames from port 4 (3,000)
    * - ``redbox_r2_sv``
      - ``+rounds=4``
      - 4 Syncs and sampled values (12)
