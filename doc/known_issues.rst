@@ -26,7 +26,7 @@ Failing tests
 
 ``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none.
 
-The tests of the 10 Gb/s interlink fail on this tree, because the XGMII MAC, its attachment to port 4 and the XG registers are not yet on it. ``apb_regs`` fails for the same reason on ``IL0_QUOTA``, ``IL1_QUOTA`` and the XG block, which get ``pslverr``. We also ran them on a merge of this tree with the branches that carry that RTL, which is not a tree of the project, and three of them still failed there:
+The tests of the 10 Gb/s interlink fail on this tree, because the XGMII MAC, its attachment to port 4 and the XG registers are not yet on it. ``apb_regs`` fails for the same reason on ``IL0_QUOTA``, ``IL1_QUOTA`` and the XG block, which get ``pslverr``. We also ran them with ``make test-only`` on a merge of this tree with the branches that carry that RTL, which is not a tree of the project. There ``apb_regs``, ``xg_attach``, ``xg_reset_rx``, ``xg_reset_tx``, ``xg_commit_midframe`` and ``redbox_smoke_xg`` passed, and these failed:
 
 .. list-table::
    :header-rows: 1
