@@ -7,8 +7,9 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-TOP_CLOCKS = ["clk"] + [f"gmii_{side}_clk_{port}" for side in ("rx", "tx") for port in range(6)]
-UNIT_CLOCKS = ("clk", "gmii_rx_clk", "gmii_tx_clk")
+TOP_CLOCKS = (["clk"] + [f"gmii_{side}_clk_{port}" for side in ("rx", "tx") for port in range(6)]
+              + ["xgmii_rx_clk", "xgmii_tx_clk"])
+UNIT_CLOCKS = ("clk", "gmii_rx_clk", "gmii_tx_clk", "xgmii_rx_clk", "xgmii_tx_clk")
 SECTIONS = ("slack", "cells", "wiring", "end")
 
 
@@ -37,7 +38,9 @@ def read_signoff(path, faults):
 
 
 def clock_period(clock):
-    return 2500.0 if clock == "clk" else 8000.0
+    if clock == "clk":
+        return 2500.0
+    return 6400.0 if clock.startswith("xgmii_") else 8000.0
 
 
 def expected_clocks(design, netlist, faults):
