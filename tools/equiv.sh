@@ -78,10 +78,11 @@ if [[ "$top" == rsp_top ]]; then
   for port in 0 1 2 3 4 5; do
     clock_list+=", 'gmii_rx_clk[$port]', 'gmii_tx_clk[$port]'"
   done
+  clock_list+=", 'xgmii_rx_clk', 'xgmii_tx_clk'"
 else
-  for side in rx tx; do
-    if grep -Eq "^\s*input gmii_${side}_clk;" "$inputs/net.v"; then
-      clock_list+=", 'gmii_${side}_clk'"
+  for clock in gmii_rx_clk gmii_tx_clk xgmii_rx_clk xgmii_tx_clk; do
+    if grep -Eq "^\s*input ${clock};" "$inputs/net.v"; then
+      clock_list+=", '${clock}'"
     fi
   done
 fi

@@ -35,7 +35,7 @@ read_rtl -top $top -define RSP_MACROS {*}$parameter_args {*}$sources
 # Modules keep their names but are optimised across their borders, so area and
 # paths can be told apart by unit while the logic is built as one design.
 set_keep_hierarchy -all -across
-set_reset_inputs {rst_n gmii_rx_rst_n gmii_tx_rst_n}
+set_reset_inputs {rst_n gmii_rx_rst_n gmii_tx_rst_n xgmii_rx_rst_n xgmii_tx_rst_n}
 
 # Registers keep the polarity of the RTL, so that equivalence checking can pair them.
 # Registers without a reset keep an unknown power-up value. Otherwise one that only
