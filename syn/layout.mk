@@ -22,6 +22,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 # The halos take about 120,000 um2 beside the macros, so the core is grown to keep
 # the standard cells under the placement density.
+# The port 4 attachment has about 1,300 port bits around 67 um2 of logic, and its
+# port buffers alone would fill a core sized at 45 %.
+ifeq ($(DESIGN_NAME),rsp_attach_mux)
+export CORE_UTILIZATION ?= 20
+endif
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
