@@ -174,15 +174,15 @@ module rsp_mac
   rsp_mac_ts #(
       .TRANSMIT(1'b0)
   ) u_rx_ts (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_pulse (rx_sfd_core),
-      .kill        (rx_rd_flush),
-      .now         (now),
-      .latency     (tcfg.rx_latency),
-      .event_offset('0),
-      .ts_valid    (rx_ts_valid),
-      .ts          (rx_ts)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_pulse(rx_sfd_core),
+      .kill       (rx_rd_flush),
+      .now        (now),
+      .latency    (tcfg.rx_latency),
+      .event_kind ('0),
+      .ts_valid   (rx_ts_valid),
+      .ts         (rx_ts)
   );
 
   rsp_mac_rx_core u_rx_core (
@@ -427,15 +427,15 @@ module rsp_mac
   rsp_mac_ts #(
       .TRANSMIT(1'b1)
   ) u_tx_ts (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_pulse (tx_start_core),
-      .kill        (tx_wr_flush),
-      .now         (now),
-      .latency     (tcfg.tx_latency),
-      .event_offset('0),
-      .ts_valid    (tx_ts_o.valid),
-      .ts          (tx_ts_o.ts)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_pulse(tx_start_core),
+      .kill       (tx_wr_flush),
+      .now        (now),
+      .latency    (tcfg.tx_latency),
+      .event_kind ('0),
+      .ts_valid   (tx_ts_o.valid),
+      .ts         (tx_ts_o.ts)
   );
 
 endmodule

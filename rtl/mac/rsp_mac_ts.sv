@@ -5,19 +5,21 @@ module rsp_mac_ts
 #(
     parameter bit TRANSMIT = 1'b0,
     parameter longint OFFSET_BASE = TRANSMIT ? SFD_AFTER_START - TX_EVENT_DELAY : -RX_EVENT_DELAY,
-    parameter bit EVENT_OFFSET = 1'b0  // add event_offset, read with each event
+    parameter int EVENT_KINDS = 1,  // kinds of event, each with its own offset
+    parameter logic [EVENT_KINDS-1:0][EVENT_OFFSET_W-1:0] EVENT_OFFSETS = '0,  // unsigned, ns * 2^16
+    localparam int KindW = EVENT_KINDS > 1 ? $clog2(EVENT_KINDS) : 1
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      event_pulse,
-    input  logic                      kill,          // drop events in flight
-    input  ts_t                       now,
-    input  logic [              31:0] latency,       // signed, ns * 2^16
-    /* verilator lint_off UNUSEDSIGNAL */  // read only with EVENT_OFFSET
-    input  logic [EVENT_OFFSET_W-1:0] event_offset,  // unsigned, ns * 2^16
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             event_pulse,
+    input  logic             kill,         // drop events in flight
+    input  ts_t              now,
+    input  logic [     31:0] latency,      // signed, ns * 2^16
+    /* verilator lint_off UNUSEDSIGNAL */  // read only with several kinds
+    input  logic [KindW-1:0] event_kind,   // read with the event
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      ts_valid,
-    output ts_t                       ts
+    output logic             ts_valid,
+    output ts_t              ts
 );
 
   localparam int HalfW = RES_W / 2;
@@ -108,24 +110,47 @@ module rsp_mac_ts
   end
 
   // EVENT OFFSET
-  // The whole nanoseconds of the event offset are taken together with the
-  // fraction of the static offset, so the sum is rounded once. They are added
-  // to the static nanoseconds here, so the next stage keeps a two-input add.
+  // The offset of each kind is added to the static nanoseconds ahead of any
+  // event, its whole nanoseconds together with the static fraction so that
+  // the sum is rounded once. An event then only picks its kind's sum. Like
+  // the latency, the sum is spread over registered steps: the carry of the
+  // fraction, the low half, then the high half, which only takes the carry.
+  localparam int NsHalfW = NS_W / 2;
+
   logic        [EVENT_OFFSET_W-1:0] extra_res;
   logic signed [          NS_W-1:0] ns_offset;
   logic        [         HalfW+1:0] extra_low;
 
-  if (EVENT_OFFSET) begin : g_event_offset
-    /* verilator lint_off UNUSEDSIGNAL */  // the fraction is taken in full by the residence time
-    logic [EVENT_OFFSET_W:0] extra_sum;
-    /* verilator lint_on UNUSEDSIGNAL */
+  if (EVENT_KINDS > 1 || EVENT_OFFSETS != '0) begin : g_event_offset
+    logic        [EVENT_KINDS-1:0] frac_carry;
+    logic        [      NsHalfW:0] kind_low   [EVENT_KINDS];  // carry on top
+    logic signed [       NS_W-1:0] kind_ns    [EVENT_KINDS];
 
-    assign extra_sum = {1'b0, event_offset} + (EVENT_OFFSET_W + 1)'(offset[TS_FRAC_W-1:0]);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        frac_carry <= '0;
+        for (int k = 0; k < EVENT_KINDS; k++) begin
+          kind_low[k] <= '0;
+          kind_ns[k]  <= '0;
+        end
+      end else begin
+        for (int k = 0; k < EVENT_KINDS; k++) begin
+          frac_carry[k] <= {1'b0, offset[TS_FRAC_W-1:0]} + {1'b0, EVENT_OFFSETS[k][TS_FRAC_W-1:0]}
+              > {1'b0, {TS_FRAC_W{1'b1}}};
+          kind_low[k] <= {1'b0, offset_ns[NsHalfW-1:0]}
+              + (NsHalfW + 1)'(EVENT_OFFSETS[k][EVENT_OFFSET_W-1:TS_FRAC_W])
+              + (NsHalfW + 1)'(frac_carry[k]);
+          kind_ns[k] <= {
+            offset_ns[NS_W-1:NsHalfW] + NsHalfW'(kind_low[k][NsHalfW]), kind_low[k][NsHalfW-1:0]
+          };
+        end
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (event_pulse) begin
-        extra_res <= event_offset;
-        ns_offset <= offset_ns + NS_W'(extra_sum[EVENT_OFFSET_W:TS_FRAC_W]);
+        extra_res <= EVENT_OFFSETS[event_kind];
+        ns_offset <= kind_ns[event_kind];
       end
     end
   end else begin : g_no_event_offset

@@ -86,7 +86,7 @@ module rsp_xmac
   rx_entry_t rx_wr_data;
   logic      rx_wr_flush;
   logic      rx_sfd_event;
-  lane_t     rx_sfd_lane;
+  logic      rx_sfd_high;
   logic      rx_drop_event;
   logic      rx_busy;
   link_e     rx_link;
@@ -116,7 +116,7 @@ module rsp_xmac
       .fifo_ready  (rx_wr_ready),
       .fifo_data   (rx_wr_data),
       .sfd_event   (rx_sfd_event),
-      .sfd_lane    (rx_sfd_lane),
+      .taken_high  (rx_sfd_high),
       .drop_event  (rx_drop_event),
       .busy        (rx_busy),
       .link        (rx_link),
@@ -133,7 +133,7 @@ module rsp_xmac
   logic                             rx_drop_core;
   logic                             rx_local_core;
   logic                             rx_remote_core;
-  lane_t                            rx_lane_core;
+  logic                             rx_high_core;
   logic                             rx_busy_core;
   link_e                            rx_link_core;
 
@@ -196,16 +196,16 @@ module rsp_xmac
       .dst_pulse(rx_remote_core)
   );
 
-  // The lane is written with the event toggle and read a core cycle after the
-  // toggle is seen, so it has settled by then.
+  // The start lane is written with the event toggle and read a core cycle
+  // after the toggle is seen, so it has settled by then.
   rsp_sync_level #(
-      .WIDTH (LANE_W),
+      .WIDTH (1),
       .STAGES(2)
   ) u_sync_lane (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (rx_sfd_lane),
-      .q    (rx_lane_core)
+      .d    (rx_sfd_high),
+      .q    (rx_high_core)
   );
 
   rsp_sync_level #(
@@ -247,10 +247,9 @@ module rsp_xmac
   end
 
   // RECEIVE CORE SIDE
-  logic                      rx_sfd_late;
-  logic                      rx_ts_valid;
-  ts_t                       rx_ts;
-  logic [EVENT_OFFSET_W-1:0] rx_lane_offset;
+  logic rx_sfd_late;
+  logic rx_ts_valid;
+  ts_t  rx_ts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,29 +259,21 @@ module rsp_xmac
     end
   end
 
-  always_comb begin
-    rx_lane_offset = '0;
-    for (int lane = 0; lane < XGMII_LANES; lane++) begin
-      if (rx_lane_core == lane_t'(lane)) begin
-        rx_lane_offset = EVENT_OFFSET_W'(lane_time(lane));
-      end
-    end
-  end
-
   rsp_mac_ts #(
-      .TRANSMIT    (1'b0),
-      .OFFSET_BASE (-XRX_EVENT_DELAY),
-      .EVENT_OFFSET(1'b1)
+      .TRANSMIT     (1'b0),
+      .OFFSET_BASE  (-XRX_EVENT_DELAY),
+      .EVENT_KINDS  (2),
+      .EVENT_OFFSETS(RX_LANE_OFFSETS)
   ) u_rx_ts (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_pulse (rx_sfd_late),
-      .kill        (rx_rd_flush),
-      .now         (now),
-      .latency     (tcfg.rx_latency),
-      .event_offset(rx_lane_offset),
-      .ts_valid    (rx_ts_valid),
-      .ts          (rx_ts)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_pulse(rx_sfd_late),
+      .kill       (rx_rd_flush),
+      .now        (now),
+      .latency    (tcfg.rx_latency),
+      .event_kind (rx_high_core),
+      .ts_valid   (rx_ts_valid),
+      .ts         (rx_ts)
   );
 
   rsp_mac_rx_core u_rx_core (
@@ -590,33 +581,21 @@ module rsp_xmac
           errored: tx_pulse_ok[2]
       };
 
-  logic [EVENT_OFFSET_W-1:0] tx_start_offset;
-
-  always_comb begin
-    case ({
-      tx_info_core.timed, tx_info_core.lane4
-    })
-      2'b00:   tx_start_offset = EVENT_OFFSET_W'(start_offset(1'b0, 1'b0));
-      2'b01:   tx_start_offset = EVENT_OFFSET_W'(start_offset(1'b0, 1'b1));
-      2'b10:   tx_start_offset = EVENT_OFFSET_W'(start_offset(1'b1, 1'b0));
-      default: tx_start_offset = EVENT_OFFSET_W'(start_offset(1'b1, 1'b1));
-    endcase
-  end
-
   rsp_mac_ts #(
-      .TRANSMIT    (1'b1),
-      .OFFSET_BASE (-XTX_EVENT_DELAY),
-      .EVENT_OFFSET(1'b1)
+      .TRANSMIT     (1'b1),
+      .OFFSET_BASE  (-XTX_EVENT_DELAY),
+      .EVENT_KINDS  (4),
+      .EVENT_OFFSETS(TX_START_OFFSETS)
   ) u_tx_ts (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_pulse (tx_start_late),
-      .kill        (tx_wr_flush),
-      .now         (now),
-      .latency     (tcfg.tx_latency),
-      .event_offset(tx_start_offset),
-      .ts_valid    (tx_ts_o.valid),
-      .ts          (tx_ts_o.ts)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_pulse(tx_start_late),
+      .kill       (tx_wr_flush),
+      .now        (now),
+      .latency    (tcfg.tx_latency),
+      .event_kind (tx_info_core),
+      .ts_valid   (tx_ts_o.valid),
+      .ts         (tx_ts_o.ts)
   );
 
   // STATUS

@@ -6,6 +6,7 @@ package rsp_xmac_pkg;
   // LANES AND COLUMNS
   localparam int LANE_W = $clog2(XGMII_LANES);
   localparam int HALF_W = XGMII_W / 2;
+  localparam int HALF_LANES = XGMII_LANES / 2;
   localparam int COUNT_W = $clog2(WORD_BYTES + 1);  // 0 to 8 bytes of a word
   localparam logic [XGMII_W-1:0] START_WORD = {SFD_BYTE, {6{PREAMBLE_BYTE}}, XGMII_START};
   localparam logic [XGMII_W-1:0] IDLE_WORD = {XGMII_LANES{XGMII_IDLE}};
@@ -62,5 +63,16 @@ package rsp_xmac_pkg;
     return lane_time((timed ? XGMII_START_DELAY * XGMII_LANES : 0) + PREAMBLE_BYTES
                      + (lane4 ? XGMII_LANES / 2 : 0));
   endfunction
+
+  // Receive offsets by start lane, transmit offsets by start_info_t
+  localparam logic [1:0][EVENT_OFFSET_W-1:0] RX_LANE_OFFSETS = {
+    EVENT_OFFSET_W'(lane_time(HALF_LANES - 1)), EVENT_OFFSET_W'(lane_time(XGMII_LANES - 1))
+  };
+  localparam logic [3:0][EVENT_OFFSET_W-1:0] TX_START_OFFSETS = {
+    EVENT_OFFSET_W'(start_offset(1'b1, 1'b1)),
+    EVENT_OFFSET_W'(start_offset(1'b1, 1'b0)),
+    EVENT_OFFSET_W'(start_offset(1'b0, 1'b1)),
+    EVENT_OFFSET_W'(start_offset(1'b0, 1'b0))
+  };
 
 endpackage

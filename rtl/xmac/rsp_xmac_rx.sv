@@ -14,7 +14,7 @@ module rsp_xmac_rx
     input  logic                        fifo_ready,
     output rx_entry_t                   fifo_data,
     output logic                        sfd_event,    // toggles the timestamp event
-    output lane_t                       sfd_lane,     // lane of the last SFD, held to the next
+    output logic                        taken_high,   // the last frame taken started in lane 4
     output logic                        drop_event,   // a frame was refused for lack of room
     output logic                        busy,         // a frame is somewhere in the receiver
     output link_e                       link,
@@ -180,7 +180,7 @@ module rsp_xmac_rx
       tail_valid  <= 1'b0;
       next_tag    <= '0;
       frame_tag   <= '0;
-      sfd_lane    <= '0;
+      taken_high  <= 1'b0;
     end else begin
       tail_valid <= 1'b0;
       if (aligned_valid) begin
@@ -234,7 +234,7 @@ module rsp_xmac_rx
         first_next <= !(sfd_high && ctrl_first_high != 4'd8);
         frame_tag  <= next_tag;
         next_tag   <= next_tag + 1'b1;
-        sfd_lane   <= sfd_low ? lane_t'(XGMII_LANES - 1) : lane_t'(HoldBytes - 1);
+        taken_high <= !sfd_low;
       end
 
       if (fifo_flush) begin
