@@ -130,7 +130,7 @@ The receive side flips its event toggle one port cycle after the SFD is sampled,
    * - transmit
      - 56 - (2.5 + 1.25) + ``tx_latency`` = 52.25 + ``tx_latency``
 
-The residence counter takes the correction in full (ns x 2^16). The timestamper takes its fixed correction as a parameter and can add a further offset read with each event, which only the 10 Gb/s MAC uses (10 Gb/s MAC note, section Timestamps). The PTP time has whole nanoseconds and truncates, so its correction is the residence correction plus 1 ns, rounded down to whole nanoseconds, and a second borrow or carry is handled. The 56 ns is seven port periods at the nominal rate. The timestamp pipeline takes four core cycles after the sample. ``tx_ts_o`` is valid 6 to 7 core cycles after the edge that drives the first preamble byte, long before the MAC needs the third data word.
+The residence counter takes the correction in full (ns x 2^16). The timestamper takes its fixed correction as a parameter and can add one of several further offsets, chosen by the kind of each event, which only the 10 Gb/s MAC uses (10 Gb/s MAC note, section Timestamps). The PTP time has whole nanoseconds and truncates, so its correction is the residence correction plus 1 ns, rounded down to whole nanoseconds, and a second borrow or carry is handled. The 56 ns is seven port periods at the nominal rate. The timestamp pipeline takes four core cycles after the sample. ``tx_ts_o`` is valid 6 to 7 core cycles after the edge that drives the first preamble byte, long before the MAC needs the third data word.
 
 On receive the timestamp waits in a four-entry queue until its frame's sof word leaves. Timestamps are numbered in event order, and the receive side writes the frame's SFD count into its sof word. A sof word is held until the timestamp with its number has been made (a frame of a few bytes can reach the core side before its timestamp), then it takes that timestamp if the queue still has it. The queue can only be full when frames shorter than 64 bytes pile up behind a stalled reader. Such a frame leaves with ``rx_ts_o.valid`` low, and frames never take another frame's timestamp.
 

@@ -1,7 +1,7 @@
 10 Gb/s MAC
 ===========
 
-Port 4 can run at 10 Gb/s on XGMII through ``rsp_xmac``, which stands beside the port's GMII MAC and gives the core the same stream, timestamps and events. Its receive side runs on ``xgmii_rx_clk`` and its transmit side on ``xgmii_tx_clk`` (156.25 MHz each), and both move one 64-bit word a cycle. Words cross to and from the core through the same two asynchronous FIFOs as on GMII. The core side of the receive path is ``rsp_mac_rx_core`` unchanged, and the timestamps come from ``rsp_mac_ts`` with an offset read with each event.
+Port 4 can run at 10 Gb/s on XGMII through ``rsp_xmac``, which stands beside the port's GMII MAC and gives the core the same stream, timestamps and events. Its receive side runs on ``xgmii_rx_clk`` and its transmit side on ``xgmii_tx_clk`` (156.25 MHz each), and both move one 64-bit word a cycle. Words cross to and from the core through the same two asynchronous FIFOs as on GMII. The core side of the receive path is ``rsp_mac_rx_core`` unchanged, and the timestamps come from ``rsp_mac_ts`` with an offset chosen by each event's kind.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +127,7 @@ The receive event toggles one cycle after the SFD word is sampled and the transm
    * - transmit, timed start
      - -(5 + 1.25) + 102.4 + 5.6 + ``tx_latency``
 
-The lane offsets are whole steps of 0.8 ns (52,428.8 in ns x 2^16, rounded per entry) from a constant table. ``rsp_mac_ts`` adds the offset of each event to the residence time in full, and rounds its whole nanoseconds together with the static correction for the PTP time. The timed start assumes 16 nominal transmit periods, so a port clock offset of 100 ppm moves its timestamp by 11 ps.
+The offsets are whole steps of 0.8 ns (52,428.8 in ns x 2^16, rounded per entry) and stand in two constant tables, by start lane on receive and by start kind and lane on transmit. The receive side carries its start lane as one bit beside the event toggle, and the transmit side its kind and lane as two bits. ``rsp_mac_ts`` keeps the nanoseconds of every entry added to the static correction ahead of any event, rounded once together with it, and an event only picks its entry. The residence time takes the entry in full. The timed start assumes 16 nominal transmit periods, so a port clock offset of 100 ppm moves its timestamp by 11 ps.
 
 Resets
 ------
@@ -188,4 +188,4 @@ The testbench in ``dv/unit/xmac`` drives one MAC and the time base with the rece
      - passed
      - passed
 
-Synthesis lint reads ``rsp_xmac`` as its own top without a warning (``make elab`` flow with ``--top rsp_xmac`` and ``rtl/xmac/xmac.f``). The unit is not yet in ``rtl/rsp_top.f``, so ``make lint``, ``make elab`` and synthesis of the whole top do not see it, and it has not been synthesized or laid out.
+Synthesis lint reads ``rsp_xmac`` as its own top without a warning (``make elab`` flow with ``--top rsp_xmac`` and ``rtl/xmac/xmac.f``). The unit is not yet in ``rtl/rsp_top.f``, so ``make lint``, ``make elab`` and synthesis of the whole top do not see it, and it has not been synthesized or laid out by the project flow.
