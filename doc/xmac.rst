@@ -149,7 +149,7 @@ Verification
 
 ``rsp_xmac_chk`` checks the stream handshakes, one sof before any other word, the timestamp on the sof word, one-hot ``rx_evt``, that no drained frame is also counted as sent, no write to a full FIFO or end queue, at most one write a cycle into the receive output register, start characters in lane 0 or 4 only, at least five idle lanes after every terminate, a timed start past its gap, and the transmit loss counts. It covers the end queue being used.
 
-The testbench in ``dv/unit/xmac`` drives one MAC and the time base with the receive and transmit clocks at +87 and -93 ppm, then -100 and +100 ppm. It writes the receive side as a stream of lanes, so frames start in lane 0 or 4 behind random gaps of at least five idle lanes, and checks the FCS with its own bytewise CRC and the timestamps against the simulation time. It runs 140 receive frames of random length and kind (good, error character, runt, oversize, FCS error, fault sequence inside the frame, one to four bytes after the SFD, bad preamble) with 100 transmit frames at the same time, then 120 transmit frames back to back for the gaps, 12 frames of which 6 are timed, an underrun and an errored frame. A local fault arrives while a 1,500-byte frame is on the wire, and the 22 frames behind it are drained, 20 of them back to back for the line rate. A remote fault follows, then a phase with ``selected`` low, an overflow of four frames behind a stalled reader, and a reset of each XGMII domain in mid-frame with traffic on the other side. At the end it checks that every frame taken from ``tx_i`` counted once as sent, drained, dropped by the reset or drained while not selected.
+The testbench in ``dv/unit/xmac`` drives one MAC and the time base with the receive and transmit clocks at +87 and -93 ppm, then -100 and +100 ppm. It writes the receive side as a stream of lanes, so frames start in lane 0 or 4 behind random gaps of at least five idle lanes, and checks the FCS with its own bytewise CRC and the timestamps against the simulation time. It runs 140 receive frames of random length and kind (good, error character, runt, oversize, FCS error, fault sequence inside the frame, one to four bytes after the SFD, bad preamble) with 100 transmit frames at the same time, then 30 receive frames behind gaps of 0 to 4 idle lanes, 120 transmit frames back to back for the gaps, 12 frames of which 6 are timed, an underrun and an errored frame. A local fault arrives while a 1,500-byte frame is on the wire, and the 22 frames behind it are drained, 20 of them back to back for the line rate. A remote fault follows, then a phase with ``selected`` low, an overflow of four frames behind a stalled reader, and a reset of each XGMII domain in mid-frame with traffic on the other side. At the end it checks that every frame taken from ``tx_i`` counted once as sent, drained, dropped by the reset or drained while not selected. It ends with the line ``N passed, M failed``, and ``+seed=N`` picks another random sequence than the default 11.
 
 .. list-table::
    :header-rows: 1
@@ -158,10 +158,10 @@ The testbench in ``dv/unit/xmac`` drives one MAC and the time base with the rece
      - Checks
      - Result
    * - ``make test-only ONLY=unit_xmac`` (simulator)
-     - 9,418
+     - 10,106
      - 0 failed
    * - ``make test-unit-verilator ONLY=unit_xmac``
-     - 10,175
+     - 11,046
      - 0 failed
 
 .. list-table::
@@ -173,16 +173,16 @@ The testbench in ``dv/unit/xmac`` drives one MAC and the time base with the rece
      - Verilator
    * - residence counter timestamp
      - ±1.25 ns, plus the port clock offset over at most 111.2 ns on transmit (11.2 ps at 100 ppm)
-     - -1.243 to +1.224 ns
-     - -1.245 to +1.247 ns
+     - -1.246 to +1.222 ns
+     - -1.246 to +1.244 ns
    * - PTP time timestamp
      - ±2.25 ns, plus the same
-     - -1.203 to +2.112 ns
-     - -1.136 to +2.147 ns
+     - -1.203 to +2.058 ns
+     - -1.138 to +2.143 ns
    * - back-to-back gap, terminate included
      - 9 to 15 bytes, sum within 3 bytes of 12 per gap
-     - 9 to 15, mean 11.975 over 119 gaps
      - 9 to 15, mean 11.983 over 119 gaps
+     - 9 to 15, mean 11.975 over 119 gaps
    * - drain of 20 frames of 200 bytes
      - 20 x 224 byte times, within one port and two core periods
      - passed

@@ -447,6 +447,8 @@ module tb;
       rx_frame(kind, length, 4 * $urandom_range(1), MinIdle + $urandom_range(
                ($urandom_range(3) == 0) ? 40 : 8));
     end
+    // The last word is completed at once, or its terminate waits behind idle words.
+    rx_align(0);
   endtask
 
   // RECEIVE SINK
@@ -710,6 +712,7 @@ module tb;
 
   // TESTS
   initial begin
+    int  seed;
     int  frames_before;
     int  drained_before;
     int  handed_before;
@@ -720,7 +723,8 @@ module tb;
     tx_bus.valid = 1'b0;
     tx_bus.word = '0;
     tx_bus.act = '0;
-    void'($urandom(11));
+    if (!$value$plusargs("seed=%d", seed)) seed = 11;
+    void'($urandom(seed));
 
     // RESET
     repeat (6) @(posedge xgmii_rx_clk);
@@ -750,6 +754,15 @@ module tb;
       rx_mixed(50);
       tx_mixed(40, 1'b1);
     join
+    wait_quiet();
+
+    // SHORT GAPS
+    // Below the five idle lanes a transmitter keeps, as idle deletion on the
+    // link can give, down to a start in lane 4 behind a terminate in lane 3.
+    for (int n = 0; n < 30; n++) begin
+      rx_frame(0, $urandom_range(MIN_FRAME_BYTES, 120), 4 * $urandom_range(1), $urandom_range(4));
+    end
+    rx_align(0);
     wait_quiet();
 
     // LINE RATE AND DEFICIT IDLE COUNT
@@ -857,6 +870,7 @@ module tb;
     other_words = 0;
     frames_before = rx_frames_seen;
     for (int n = 0; n < 4; n++) rx_frame(0, 100, 0, 12, 1'b0);
+    rx_align(0);
     for (int n = 0; n < 4; n++) tx_queue(100, 1'b0, 1'b0, 1'b0, 1'b0);
     tx_unselected += 4;
     wait_quiet();
