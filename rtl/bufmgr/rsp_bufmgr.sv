@@ -122,6 +122,7 @@ module rsp_bufmgr
   buf_addr_t                               req_addr;
   logic       [   WORD_W-1:0]              req_wdata;
   logic       [   WORD_W-1:0]              ram_rdata;
+  logic       [   WORD_W-1:0]              ram_rdata1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flat
     assign wr_valid[p] = wr_i[p].valid;
@@ -149,7 +150,7 @@ module rsp_bufmgr
   logic unused_taps;
   assign unused_taps = ^{cell_take[3:0], copy_overflow, glb.forget_time, glb.ring_limit,
                          glb.local_limit, glb.hold_time, glb.il0_quota, glb.il1_quota,
-                         glb.xgmii_attach};
+                         glb.xgmii_attach, ram_rdata1};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADMISSION STATE
@@ -405,13 +406,16 @@ module rsp_bufmgr
   end
 
   rsp_bufmgr_ram u_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (req_en),
-      .we   (req_we),
-      .addr (req_addr),
-      .wdata(req_wdata),
-      .rdata(ram_rdata)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .en    (req_en),
+      .we    (req_we),
+      .pair  (1'b0),
+      .addr  (req_addr),
+      .wdata0(req_wdata),
+      .wdata1('0),
+      .rdata0(ram_rdata),
+      .rdata1(ram_rdata1)
   );
 
 endmodule
