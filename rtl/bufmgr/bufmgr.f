@@ -1,4 +1,5 @@
 rtl/bufmgr/rsp_bufmgr_arb.sv
+rtl/bufmgr/rsp_bufmgr_fifo.sv
 rtl/bufmgr/rsp_bufmgr_ram.sv
 rtl/bufmgr/rsp_bufmgr_free.sv
 rtl/bufmgr/rsp_bufmgr_acct.sv

@@ -58,9 +58,11 @@ module rsp_bufmgr
   cell_t                                   wl_addr        [NUM_PORTS];
   cell_t                                   wl_data        [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              wb_req;
+  logic       [NUM_PORTS-1:0]              wb_pair;
   logic       [NUM_PORTS-1:0]              wb_gnt;
   buf_addr_t                               wb_addr        [NUM_PORTS];
-  logic       [NUM_PORTS-1:0][ WORD_W-1:0] wb_data;
+  logic       [NUM_PORTS-1:0][ WORD_W-1:0] wb_data0;
+  logic       [NUM_PORTS-1:0][ WORD_W-1:0] wb_data1;
   logic       [NUM_PORTS-1:0]              live_active;
   handle_t                                 live_handle    [NUM_PORTS];
   logic       [NUM_PORTS-1:0][  POS_W-1:0] live_pos;
@@ -88,6 +90,7 @@ module rsp_bufmgr
   cell_t                                   rl_addr        [NUM_PORTS];
   cell_t                                   link_rdata;
   logic       [NUM_PORTS-1:0]              rb_req;
+  logic       [NUM_PORTS-1:0]              rb_pair;
   logic       [NUM_PORTS-1:0]              rb_gnt;
   buf_addr_t                               rb_addr        [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              done_req;
@@ -115,13 +118,15 @@ module rsp_bufmgr
   // SLOT ROUND
   logic       [    SlotW-1:0]              slot;
   logic                                    owner_write;
-  port_t                                   owner;
   port_mask_t                              owner_mask;
+  logic       [NUM_PORTS-1:0]              wide;
   logic                                    req_en;
   logic                                    req_we;
+  logic                                    req_pair;
   buf_addr_t                               req_addr;
-  logic       [   WORD_W-1:0]              req_wdata;
-  logic       [   WORD_W-1:0]              ram_rdata;
+  logic       [   WORD_W-1:0]              req_wdata0;
+  logic       [   WORD_W-1:0]              req_wdata1;
+  logic       [   WORD_W-1:0]              ram_rdata0;
   logic       [   WORD_W-1:0]              ram_rdata1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flat
@@ -150,7 +155,7 @@ module rsp_bufmgr
   logic unused_taps;
   assign unused_taps = ^{cell_take[3:0], copy_overflow, glb.forget_time, glb.ring_limit,
                          glb.local_limit, glb.hold_time, glb.il0_quota, glb.il1_quota,
-                         glb.xgmii_attach, ram_rdata1};
+                         glb.xgmii_attach};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADMISSION STATE
@@ -184,6 +189,14 @@ module rsp_bufmgr
     end
   end
 
+  // PAIR MOVES
+  // The host always moves two words a slot, port 4 only at 10 Gb/s.
+  always_comb begin
+    wide = '0;
+    wide[HOST_PORT] = 1'b1;
+    wide[XGMII_PORT] = glb.xgmii_attach;
+  end
+
   // WRITERS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr
     rsp_bufmgr_wr #(
@@ -196,6 +209,7 @@ module rsp_bufmgr
         .rst_n         (rst_n),
         .init_done     (init_done),
         .spare_load    (spare_load),
+        .wide          (wide[p]),
         .in_valid      (wr_valid[p]),
         .in_ready      (wr_ready[p]),
         .in_word       (wr_word[p]),
@@ -216,9 +230,11 @@ module rsp_bufmgr
         .link_addr     (wl_addr[p]),
         .link_data     (wl_data[p]),
         .buf_req       (wb_req[p]),
+        .buf_pair      (wb_pair[p]),
         .buf_gnt       (wb_gnt[p]),
         .buf_addr      (wb_addr[p]),
-        .buf_data      (wb_data[p]),
+        .buf_data0     (wb_data0[p]),
+        .buf_data1     (wb_data1[p]),
         .live_active   (live_active[p]),
         .live_handle   (live_handle[p]),
         .live_pos      (live_pos[p]),
@@ -246,6 +262,7 @@ module rsp_bufmgr
     ) u_rd (
         .clk        (clk),
         .rst_n      (rst_n),
+        .wide       (wide[p]),
         .bind_ok    (bind_ok[p]),
         .deq_valid  (deq_valid[p]),
         .deq_ready  (deq_ready[p]),
@@ -271,9 +288,11 @@ module rsp_bufmgr
         .link_addr  (rl_addr[p]),
         .link_rdata (link_rdata),
         .buf_req    (rb_req[p]),
+        .buf_pair   (rb_pair[p]),
         .buf_gnt    (rb_gnt[p]),
         .buf_addr   (rb_addr[p]),
-        .buf_rdata  (ram_rdata),
+        .buf_rdata0 (ram_rdata0),
+        .buf_rdata1 (ram_rdata1),
         .done_req   (done_req[p]),
         .done_gnt   (done_gnt[p]),
         .done_handle(done_handle[p])
@@ -345,9 +364,8 @@ module rsp_bufmgr
   );
 
   // SLOT ROUND
-  // Slot 2p writes and slot 2p+1 reads for GMII port p. Slots 12 to 15
-  // alternate host write and host read. An owner with nothing ready gives its
-  // slot to a patch write, then to the host reader, then to the host writer.
+  // Slot 2p writes and slot 2p + 1 reads for GMII port p. Slots 12 and 13 are
+  // the host's, 14 and 15 port 4's second pair at 10 Gb/s and idle otherwise.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot <= '0;
@@ -357,10 +375,25 @@ module rsp_bufmgr
   end
 
   assign owner_write = !slot[0];
-  assign owner = (slot >= SlotW'(2 * NUM_GMII)) ? port_t'(HOST_PORT) : port_t'(slot >> 1);
-  assign owner_mask = port_mask_t'(1) << owner;
 
+  always_comb begin
+    owner_mask = '0;
+    if (slot < SlotW'(2 * NUM_GMII)) begin
+      owner_mask = port_mask_t'(1) << (slot >> 1);
+    end else if (slot < SlotW'(2 * NUM_GMII + 2)) begin
+      owner_mask[HOST_PORT] = 1'b1;
+    end else begin
+      owner_mask[XGMII_PORT] = glb.xgmii_attach;
+    end
+  end
+
+  // GRANT
+  // An idle slot goes to a patch write, then to port 4 at 10 Gb/s (on the side
+  // of the slot first), then to the host reader and the host writer.
   logic patch_gnt;
+  logic fast;
+
+  assign fast = glb.xgmii_attach;
 
   always_comb begin
     wb_gnt = '0;
@@ -373,6 +406,12 @@ module rsp_bufmgr
         rb_gnt = owner_mask;
       end else if (patch_i.valid) begin
         patch_gnt = 1'b1;
+      end else if (fast && owner_write && wb_req[XGMII_PORT]) begin
+        wb_gnt[XGMII_PORT] = 1'b1;
+      end else if (fast && rb_req[XGMII_PORT]) begin
+        rb_gnt[XGMII_PORT] = 1'b1;
+      end else if (fast && wb_req[XGMII_PORT]) begin
+        wb_gnt[XGMII_PORT] = 1'b1;
       end else if (rb_req[HOST_PORT]) begin
         rb_gnt[HOST_PORT] = 1'b1;
       end else if (wb_req[HOST_PORT]) begin
@@ -384,20 +423,23 @@ module rsp_bufmgr
   // The buffer RAM registers the request of the grant cycle in every bank.
   assign req_en = |{wb_gnt, rb_gnt, patch_gnt};
   assign req_we = |{wb_gnt, patch_gnt};
+  assign req_pair = |{wb_gnt & wb_pair, rb_gnt & rb_pair};
 
   assign patch_i.ready = patch_gnt;
 
   always_comb begin
-    req_addr  = '0;
-    req_wdata = '0;
+    req_addr   = '0;
+    req_wdata0 = '0;
+    req_wdata1 = '0;
     if (patch_gnt) begin
-      req_addr  = patch_i.addr;
-      req_wdata = patch_i.data;
+      req_addr   = patch_i.addr;
+      req_wdata0 = patch_i.data;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (wb_gnt[p]) begin
-        req_addr  = wb_addr[p];
-        req_wdata = wb_data[p];
+        req_addr   = wb_addr[p];
+        req_wdata0 = wb_data0[p];
+        req_wdata1 = wb_data1[p];
       end
       if (rb_gnt[p]) begin
         req_addr = rb_addr[p];
@@ -410,11 +452,11 @@ module rsp_bufmgr
       .rst_n (rst_n),
       .en    (req_en),
       .we    (req_we),
-      .pair  (1'b0),
+      .pair  (req_pair),
       .addr  (req_addr),
-      .wdata0(req_wdata),
-      .wdata1('0),
-      .rdata0(ram_rdata),
+      .wdata0(req_wdata0),
+      .wdata1(req_wdata1),
+      .rdata0(ram_rdata0),
       .rdata1(ram_rdata1)
   );
 

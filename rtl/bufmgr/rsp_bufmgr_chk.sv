@@ -24,8 +24,14 @@ module rsp_bufmgr_chk
     input action_t                 rd_act        [NUM_PORTS],
 
     input logic      [          3:0] slot,
+    input logic                      fast,
+    input logic      [NUM_PORTS-1:0] wb_req,
+    input logic      [NUM_PORTS-1:0] rb_req,
+    input logic      [NUM_PORTS-1:0] wb_pair,
+    input logic      [NUM_PORTS-1:0] rb_pair,
     input logic      [NUM_PORTS-1:0] wb_gnt,
     input logic      [NUM_PORTS-1:0] rb_gnt,
+    input logic                      patch_gnt,
     input buf_addr_t                 wb_addr      [NUM_PORTS],
     input buf_addr_t                 rb_addr      [NUM_PORTS],
     input logic      [NUM_PORTS-1:0] alloc_gnt,
@@ -121,17 +127,61 @@ module rsp_bufmgr_chk
     // SLOTS
     if (p < NUM_GMII) begin : g_gmii_slot
       a_write_slot :
-      assert property (wb_gnt[p] |-> slot == 4'(2 * p))
+      assert property (wb_gnt[p] && !(p == XGMII_PORT && fast) |-> slot == 4'(2 * p))
       else $error("writer %0d granted outside its slot", p);
 
       a_read_slot :
-      assert property (rb_gnt[p] |-> slot == 4'(2 * p + 1))
+      assert property (rb_gnt[p] && !(p == XGMII_PORT && fast) |-> slot == 4'(2 * p + 1))
       else $error("reader %0d granted outside its slot", p);
+
+      a_write_owner :
+      assert property (init_done && slot == 4'(2 * p) && wb_req[p] |-> wb_gnt[p])
+      else $error("writer %0d lost its own slot", p);
+
+      a_read_owner :
+      assert property (init_done && slot == 4'(2 * p + 1) && rb_req[p] |-> rb_gnt[p])
+      else $error("reader %0d lost its own slot", p);
+
+      a_narrow :
+      assert property (!(p == XGMII_PORT && fast) |-> !(wb_gnt[p] && wb_pair[p]) &&
+          !(rb_gnt[p] && rb_pair[p]))
+      else $error("port %0d moved two words at 1 Gb/s", p);
     end
   end
 
+  // SHARED SLOTS
+  a_host_write_owner :
+  assert property (init_done && slot == 4'(2 * NUM_GMII) && wb_req[HOST_PORT] |-> wb_gnt[HOST_PORT])
+  else $error("host writer lost its own slot");
+
+  a_host_read_owner :
+  assert property (init_done && slot == 4'(2 * NUM_GMII + 1) && rb_req[HOST_PORT]
+      |-> rb_gnt[HOST_PORT])
+  else $error("host reader lost its own slot");
+
+  a_fast_write_owner :
+  assert property (init_done && fast && slot == 4'(2 * NUM_GMII + 2) && wb_req[XGMII_PORT]
+      |-> wb_gnt[XGMII_PORT])
+  else $error("port 4 writer lost its second slot");
+
+  a_fast_read_owner :
+  assert property (init_done && fast && slot == 4'(2 * NUM_GMII + 3) && rb_req[XGMII_PORT]
+      |-> rb_gnt[XGMII_PORT])
+  else $error("port 4 reader lost its second slot");
+
+  // A pair stays inside one cell, so both halves address the same bank.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pair
+    a_write_pair_cell :
+    assert property (wb_gnt[p] && wb_pair[p] |-> wb_addr[p][CELL_WORD_W-1:0] != '1)
+    else $error("writer %0d pair crosses a cell", p);
+
+    a_read_pair_cell :
+    assert property (rb_gnt[p] && rb_pair[p] |-> rb_addr[p][CELL_WORD_W-1:0] != '1)
+    else $error("reader %0d pair crosses a cell", p);
+  end
+
   a_one_access :
-  assert property ($onehot0({wb_gnt, rb_gnt}))
+  assert property ($onehot0({wb_gnt, rb_gnt, patch_gnt}))
   else $error("two buffer accesses in one cycle");
 
   // CELLS
@@ -159,16 +209,22 @@ module rsp_bufmgr_chk
   logic                       read_unwritten;
   buf_addr_t                  read_addr;
 
+  function automatic logic unwritten(input buf_addr_t addr);
+    cell_t                   frame_cell;
+    logic  [CELL_WORD_W-1:0] word_index;
+    frame_cell = addr[BUF_ADDR_W-1:CELL_WORD_W];
+    word_index = addr[CELL_WORD_W-1:0];
+    return !written[frame_cell][word_index] &&
+        !(head_cell[frame_cell] && word_index != '0 && word_index < CELL_WORD_W'(META_WORDS));
+  endfunction
+
   always_comb begin
     read_unwritten = 1'b0;
     read_addr      = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rb_gnt[p]) begin
         read_addr = rb_addr[p];
-        if (!written[rb_addr[p][BUF_ADDR_W-1:CELL_WORD_W]][rb_addr[p][CELL_WORD_W-1:0]] &&
-            !(head_cell[rb_addr[p][BUF_ADDR_W-1:CELL_WORD_W]] &&
-              rb_addr[p][CELL_WORD_W-1:0] != '0 &&
-              rb_addr[p][CELL_WORD_W-1:0] < CELL_WORD_W'(META_WORDS))) begin
+        if (unwritten(rb_addr[p]) || (rb_pair[p] && unwritten(rb_addr[p] + 1'b1))) begin
           read_unwritten = 1'b1;
         end
       end
@@ -189,6 +245,9 @@ module rsp_bufmgr_chk
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (wb_gnt[p]) begin
           written[wb_addr[p][BUF_ADDR_W-1:CELL_WORD_W]][wb_addr[p][CELL_WORD_W-1:0]] <= 1'b1;
+          if (wb_pair[p]) begin
+            written[wb_addr[p][BUF_ADDR_W-1:CELL_WORD_W]][wb_addr[p][CELL_WORD_W-1:0]+1'b1] <= 1'b1;
+          end
         end
         if (admit_valid[p] && admit_admitted[p]) begin
           head_cell[admit_handle[p]] <= 1'b1;
@@ -224,8 +283,14 @@ bind rsp_bufmgr rsp_bufmgr_chk u_chk (
     .rd_word       (rd_word),
     .rd_act        (rd_act),
     .slot          (slot),
+    .fast          (fast),
+    .wb_req        (wb_req),
+    .rb_req        (rb_req),
+    .wb_pair       (wb_pair),
+    .rb_pair       (rb_pair),
     .wb_gnt        (wb_gnt),
     .rb_gnt        (rb_gnt),
+    .patch_gnt     (patch_gnt),
     .wb_addr       (wb_addr),
     .rb_addr       (rb_addr),
     .alloc_gnt     (alloc_gnt),

@@ -9,6 +9,7 @@ module rsp_bufmgr_rd
 ) (
     input logic clk,
     input logic rst_n,
+    input logic wide,   // two words a slot
 
     // DEQUEUE
     input  logic bind_ok,    // the egress is ready for the next frame
@@ -46,9 +47,11 @@ module rsp_bufmgr_rd
 
     // BUFFER READ
     output logic                   buf_req,
+    output logic                   buf_pair,
     input  logic                   buf_gnt,
     output buf_addr_t              buf_addr,
-    input  logic      [WORD_W-1:0] buf_rdata,
+    input  logic      [WORD_W-1:0] buf_rdata0,
+    input  logic      [WORD_W-1:0] buf_rdata1,
 
     // COPY DONE
     output logic    done_req,
@@ -89,7 +92,8 @@ module rsp_bufmgr_rd
   flen_t                     len;
   logic                      err;
   logic      [OutCountW-1:0] inflight;
-  flags_t                    pipe                                       [RD_LAT];
+  flags_t                    pipe0                                      [RD_LAT];
+  flags_t                    pipe1                                      [RD_LAT];
 
   logic                      done_pending;
   logic                      disc_pending;
@@ -101,7 +105,6 @@ module rsp_bufmgr_rd
   logic                      take_discard;
   logic                      act_in_ready;
   logic      [          1:0] act_count;
-  logic                      out_in_ready;
   logic      [OutCountW-1:0] out_count;
   logic                      out_pop;
   logic                      st_wait_q;
@@ -112,8 +115,11 @@ module rsp_bufmgr_rd
   logic      [    POS_W-1:0] next_cell_start;
   logic                      in_cell;
   logic                      is_last;
+  logic                      is_last_pair;
   logic                      issue;
+  logic                      issue_pair;
   logic                      room;
+  logic                      room_pair;
   logic                      chase;
   logic                      writer_active;
   handle_t                   writer_handle;
@@ -121,7 +127,8 @@ module rsp_bufmgr_rd
   logic                      writer_ended;
   flen_t                     writer_len;
   logic                      writer_err;
-  flags_t                    flags;
+  flags_t                    flags0;
+  flags_t                    flags1;
   logic                      frame_done_gnt;
 
   // TAKE
@@ -139,12 +146,19 @@ module rsp_bufmgr_rd
   assign in_cell = pos[POS_W-1:CELL_WORD_W] == base_idx;
   assign next_cell_start = {base_idx + 1'b1, {CELL_WORD_W{1'b0}}};
   assign is_last = ended && pos_next >= npos;
+  assign is_last_pair = ended && pos + POS_W'(2) >= npos;
   assign room = (OutCountW + 1)'(inflight) + (OutCountW + 1)'(out_count) <
       (OutCountW + 1)'(OUT_DEPTH);
+  assign room_pair = (OutCountW + 1)'(inflight) + (OutCountW + 1)'(out_count) + 1'b1 <
+      (OutCountW + 1)'(OUT_DEPTH);
 
+  // A pair is two neighbouring words of one cell, both already written.
   assign buf_req = state == RD_READ && pos < avail && in_cell && room;
+  assign buf_pair = wide && pos_next == pos + 1'b1 && pos + 1'b1 < avail && !is_last &&
+      pos[CELL_WORD_W-1:0] != '1 && room_pair;
   assign buf_addr = {cur, pos[CELL_WORD_W-1:0]};
   assign issue = buf_req && buf_gnt;
+  assign issue_pair = issue && buf_pair;
 
   assign link_req = state == RD_READ && !next_valid && !link_wait && avail > next_cell_start;
   assign link_addr = cur;
@@ -175,13 +189,19 @@ module rsp_bufmgr_rd
   assign chase = state != RD_IDLE && !ended && writer_active && writer_handle == handle;
 
   always_comb begin
-    flags            = '0;
-    flags.valid      = issue;
-    flags.sof        = pos == '0;
-    flags.meta       = pos < POS_W'(META_WORDS);
-    flags.eof        = is_last;
-    flags.err        = is_last && err;
-    flags.last_bytes = (is_last && !flags.meta) ? len[LAST_W-1:0] : '0;
+    flags0            = '0;
+    flags0.valid      = issue;
+    flags0.sof        = pos == '0;
+    flags0.meta       = pos < POS_W'(META_WORDS);
+    flags0.eof        = is_last;
+    flags0.err        = flags0.eof && err;
+    flags0.last_bytes = (flags0.eof && !flags0.meta) ? len[LAST_W-1:0] : '0;
+    flags1            = '0;
+    flags1.valid      = issue_pair;
+    flags1.meta       = pos + 1'b1 < POS_W'(META_WORDS);
+    flags1.eof        = is_last_pair;
+    flags1.err        = is_last_pair && err;
+    flags1.last_bytes = (is_last_pair && !flags1.meta) ? len[LAST_W-1:0] : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -231,7 +251,13 @@ module rsp_bufmgr_rd
           state <= RD_READ;
         end
         default: begin
-          if (issue) begin
+          if (issue_pair) begin
+            pos <= pos + POS_W'(2);
+            if (is_last_pair) begin
+              state        <= RD_IDLE;
+              done_pending <= 1'b1;
+            end
+          end else if (issue) begin
             pos <= pos_next;
             if (is_last) begin
               state        <= RD_IDLE;
@@ -303,42 +329,61 @@ module rsp_bufmgr_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < RD_LAT; i++) begin
-        pipe[i] <= '0;
+        pipe0[i] <= '0;
+        pipe1[i] <= '0;
       end
       inflight <= '0;
     end else begin
-      pipe[0] <= flags;
+      pipe0[0] <= flags0;
+      pipe1[0] <= flags1;
       for (int i = 1; i < RD_LAT; i++) begin
-        pipe[i] <= pipe[i-1];
+        pipe0[i] <= pipe0[i-1];
+        pipe1[i] <= pipe1[i-1];
       end
-      inflight <= inflight + OutCountW'(issue) - OutCountW'(pipe[RD_LAT-1].valid);
+      inflight <= inflight + OutCountW'(issue) + OutCountW'(issue_pair) -
+          OutCountW'(pipe0[RD_LAT-1].valid) - OutCountW'(pipe1[RD_LAT-1].valid);
     end
   end
 
   // OUTPUT
-  rsp_sync_fifo #(
+  word_t in_word0;
+  word_t in_word1;
+  word_t unused_second;
+
+  assign in_word0 = '{
+          data: buf_rdata0,
+          sof: pipe0[RD_LAT-1].sof,
+          eof: pipe0[RD_LAT-1].eof,
+          meta: pipe0[RD_LAT-1].meta,
+          last_bytes: pipe0[RD_LAT-1].last_bytes,
+          err: pipe0[RD_LAT-1].err
+      };
+  assign in_word1 = '{
+          data: buf_rdata1,
+          sof: 1'b0,
+          eof: pipe1[RD_LAT-1].eof,
+          meta: pipe1[RD_LAT-1].meta,
+          last_bytes: pipe1[RD_LAT-1].last_bytes,
+          err: pipe1[RD_LAT-1].err
+      };
+
+  rsp_bufmgr_fifo #(
       .WIDTH($bits(word_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(pipe[RD_LAT-1].valid),
-      .in_ready(out_in_ready),
-      .in_data({
-        buf_rdata,
-        pipe[RD_LAT-1].sof,
-        pipe[RD_LAT-1].eof,
-        pipe[RD_LAT-1].meta,
-        pipe[RD_LAT-1].last_bytes,
-        pipe[RD_LAT-1].err
-      }),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data(out_word),
-      .count(out_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (2'(pipe0[RD_LAT-1].valid) + 2'(pipe1[RD_LAT-1].valid)),
+      .in_data0 (in_word0),
+      .in_data1 (in_word1),
+      .pop      (2'(out_pop)),
+      .out_data0(out_word),
+      .out_data1(unused_second),
+      .count    (out_count)
   );
 
-  assign out_pop = out_valid && out_ready;
+  assign out_valid = out_count != '0;
+  assign out_pop   = out_valid && out_ready;
 
   // ACTION FIFO
   // Two actions, the older always in act_head, so the tagger's plan starts
@@ -379,7 +424,8 @@ module rsp_bufmgr_rd
 
   /* verilator lint_off UNUSEDSIGNAL */  // FIFO levels and the queue's own fields of the entry
   logic unused_flags;
-  assign unused_flags = ^{out_in_ready, deq_entry.egress, deq_entry.qclass, deq_entry.prio};
+  assign unused_flags = ^{unused_second, pipe1[RD_LAT-1].sof, deq_entry.egress, deq_entry.qclass,
+                         deq_entry.prio};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -12,6 +12,7 @@ module rsp_bufmgr_wr
     input logic rst_n,
     input logic init_done,
     input logic spare_load,
+    input logic wide,        // two words a slot and the whole FIFO
 
     // STREAM IN
     input  logic  in_valid,
@@ -42,9 +43,11 @@ module rsp_bufmgr_wr
 
     // BUFFER WRITE
     output logic                   buf_req,
+    output logic                   buf_pair,
     input  logic                   buf_gnt,
     output buf_addr_t              buf_addr,
-    output logic      [WORD_W-1:0] buf_data,
+    output logic      [WORD_W-1:0] buf_data0,
+    output logic      [WORD_W-1:0] buf_data1,
 
     // PROGRESS
     output logic                live_active,
@@ -69,6 +72,7 @@ module rsp_bufmgr_wr
 
   localparam bit Local = PORT >= port_t'(4);
   localparam int FifoCountW = $clog2(FIFO_DEPTH + 1);
+  localparam int NarrowDepth = 2;  // FIFO words used at 1 Gb/s
 
   typedef enum logic [1:0] {
     IN_IDLE,
@@ -89,8 +93,9 @@ module rsp_bufmgr_wr
   logic                       fifo_in_valid;
   logic                       fifo_in_ready;
   logic                       fifo_out_valid;
-  logic                       fifo_out_ready;
+  logic      [           1:0] fifo_pop;
   word_t                      fifo_out_word;
+  word_t                      fifo_second;
   logic      [FifoCountW-1:0] fifo_count;
 
   cell_t                      cur;
@@ -116,7 +121,9 @@ module rsp_bufmgr_wr
   logic                       write_word;
   logic                       drain_word;
   logic                       pop_eof;
+  logic                       pair_fits;
   logic      [           3:0] word_bytes;
+  logic      [           3:0] second_bytes;
 
   // ADMISSION
   assign sof_seen = in_valid && in_word.sof;
@@ -179,18 +186,23 @@ module rsp_bufmgr_wr
   end
 
   // WORD FIFO
-  rsp_sync_fifo #(
+  // At 1 Gb/s only two words are used, as in a plain two-word FIFO.
+  assign fifo_in_ready = wide ? fifo_count != FifoCountW'(FIFO_DEPTH) :
+      fifo_count < FifoCountW'(NarrowDepth);
+  assign fifo_out_valid = fifo_count != '0;
+
+  rsp_bufmgr_fifo #(
       .WIDTH($bits(word_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fifo_in_valid),
-      .in_ready (fifo_in_ready),
-      .in_data  (in_word),
-      .out_valid(fifo_out_valid),
-      .out_ready(fifo_out_ready),
-      .out_data (fifo_out_word),
+      .push     (2'(fifo_in_valid && fifo_in_ready)),
+      .in_data0 (in_word),
+      .in_data1 (in_word),
+      .pop      (fifo_pop),
+      .out_data0(fifo_out_word),
+      .out_data1(fifo_second),
       .count    (fifo_count)
   );
 
@@ -234,16 +246,28 @@ module rsp_bufmgr_wr
   end
 
   // BUFFER WRITE
+  // A pair never starts with the metadata word, since words 1 to 3 are left to
+  // the step converter. Its second word may take the last word of a cell only
+  // under the same rule as a single word, so a pair never has to be cut.
+  assign pair_fits = word_idx < (CELL_WORD_W + 1)'(CELL_WORDS - 2) ||
+      (word_idx == (CELL_WORD_W + 1)'(CELL_WORDS - 2) &&
+      (fifo_second.eof || (spare_valid && ncells != NCELL_W'(MAX_CELLS))));
   assign buf_req = frame_busy && fifo_out_valid && !trunc &&
       (fifo_out_word.sof || (!cell_full && !spare_wait));
+  assign buf_pair = wide && fifo_count >= FifoCountW'(2) && !fifo_out_word.sof &&
+      !fifo_out_word.eof && !cell_full && pair_fits;
   assign buf_addr = {cur, word_idx[CELL_WORD_W-1:0]};
-  assign buf_data = fifo_out_word.data;
+  assign buf_data0 = fifo_out_word.data;
+  assign buf_data1 = fifo_second.data;
   assign write_word = buf_req && buf_gnt;
   assign drain_word = frame_busy && fifo_out_valid && trunc;
-  assign fifo_out_ready = write_word || drain_word;
-  assign pop_eof = fifo_out_ready && fifo_out_word.eof;
+  assign fifo_pop = (write_word && buf_pair) ? 2'd2 : 2'(write_word || drain_word);
+  assign pop_eof = (write_word && buf_pair) ? fifo_second.eof :
+      ((write_word || drain_word) && fifo_out_word.eof);
   assign word_bytes = (!fifo_out_word.eof || fifo_out_word.last_bytes == '0) ? 4'd8 :
       {1'b0, fifo_out_word.last_bytes};
+  assign second_bytes = (!fifo_second.eof || fifo_second.last_bytes == '0) ? 4'd8 :
+      {1'b0, fifo_second.last_bytes};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,6 +310,10 @@ module rsp_bufmgr_wr
         if (fifo_out_word.sof) begin
           word_idx <= (CELL_WORD_W + 1)'(META_WORDS);
           live_pos <= POS_W'(META_WORDS);
+        end else if (buf_pair) begin
+          word_idx <= word_idx + (CELL_WORD_W + 1)'(2);
+          live_pos <= live_pos + POS_W'(2);
+          live_len <= live_len + flen_t'(word_bytes) + flen_t'(second_bytes);
         end else begin
           word_idx <= word_idx + 1'b1;
           live_pos <= live_pos + 1'b1;
@@ -301,7 +329,7 @@ module rsp_bufmgr_wr
 
       if (pop_eof) begin
         live_ended <= 1'b1;
-        live_err   <= fifo_out_word.err || trunc;
+        live_err   <= ((write_word && buf_pair) ? fifo_second.err : fifo_out_word.err) || trunc;
         end_req    <= 1'b1;
       end
 
@@ -341,9 +369,9 @@ module rsp_bufmgr_wr
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the FIFO level and the stored meta flag are not needed
-  logic unused_count;
-  assign unused_count = ^{fifo_count, fifo_out_word.meta};
+  /* verilator lint_off UNUSEDSIGNAL */  // the stored meta flags and the second sof are not needed
+  logic unused_flags;
+  assign unused_flags = ^{fifo_out_word.meta, fifo_second.meta, fifo_second.sof};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
