@@ -2,6 +2,7 @@ rtl/common/rsp_stream_hold_chk.sv
 rtl/common/rsp_event_counter_chk.sv
 rtl/bufmgr/rsp_bufmgr_chk.sv
 rtl/bufmgr/rsp_bufmgr_fifo_chk.sv
+rtl/bufmgr/rsp_bufmgr_frame_fifo_chk.sv
 rtl/classifier/rsp_classifier_chk.sv
 rtl/csr/rsp_csr_chk.sv
 rtl/dupdisc/rsp_dupdisc_chk.sv

@@ -41,6 +41,7 @@ rtl/tagger/rsp_tagger.sv
 rtl/tc/rsp_tc.sv
 rtl/bufmgr/rsp_bufmgr_arb.sv
 rtl/bufmgr/rsp_bufmgr_fifo.sv
+rtl/bufmgr/rsp_bufmgr_frame_fifo.sv
 rtl/bufmgr/rsp_bufmgr_ram.sv
 rtl/bufmgr/rsp_bufmgr_free.sv
 rtl/bufmgr/rsp_bufmgr_acct.sv

@@ -1,5 +1,6 @@
 rtl/bufmgr/rsp_bufmgr_arb.sv
 rtl/bufmgr/rsp_bufmgr_fifo.sv
+rtl/bufmgr/rsp_bufmgr_frame_fifo.sv
 rtl/bufmgr/rsp_bufmgr_ram.sv
 rtl/bufmgr/rsp_bufmgr_free.sv
 rtl/bufmgr/rsp_bufmgr_acct.sv

@@ -31,6 +31,15 @@ module rsp_bufmgr
   // bound first. The next frame's first words still arrive before the gap ends.
   localparam tx_level_t BindLevel = 3;
 
+  // At 10 Gb/s port 4 binds on the words in its frame FIFO and its MAC. The
+  // 168 words last 430 cycles on the wire, longer than a maximum-size frame
+  // takes to read under full GMII load, so back-to-back frames keep line rate.
+  // Such a frame does not fit behind 168 words, and its last reads wait for
+  // room as the frame ahead leaves.
+  localparam int FrameDepth = 256;
+  localparam int LevelW = $clog2(FrameDepth + 1);
+  localparam int XgBindLevel = 168;
+
   // FLAT PORTS
   logic       [NUM_PORTS-1:0]              wr_valid;
   logic       [NUM_PORTS-1:0]              wr_ready;
@@ -97,6 +106,7 @@ module rsp_bufmgr
   logic       [NUM_PORTS-1:0]              done_gnt;
   handle_t                                 done_handle    [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              bind_ok;
+  logic       [   LevelW-1:0]              frame_level    [NUM_PORTS];
 
   // SHARED STATE
   logic                                    free_init_done;
@@ -185,6 +195,10 @@ module rsp_bufmgr
       for (int p = 0; p < NUM_GMII; p++) begin
         bind_ok[p] <= tx_level[p] <= BindLevel;
       end
+      if (glb.xgmii_attach) begin
+        bind_ok[XGMII_PORT] <= (LevelW + 1)'(frame_level[XGMII_PORT]) +
+            (LevelW + 1)'(tx_level[XGMII_PORT]) <= (LevelW + 1)'(XgBindLevel);
+      end
       bind_ok[HOST_PORT] <= 1'b1;
     end
   end
@@ -203,7 +217,7 @@ module rsp_bufmgr
         .PORT      (port_t'(p)),
         .POS_W     (POS_W),
         .MAX_CELLS (MAX_CELLS),
-        .FIFO_DEPTH((p == HOST_PORT) ? 4 : 2)
+        .FIFO_DEPTH((p == HOST_PORT) ? 4 : (p == XGMII_PORT) ? 32 : 2)
     ) u_wr (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -256,13 +270,16 @@ module rsp_bufmgr
   // READERS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rd
     rsp_bufmgr_rd #(
-        .POS_W    (POS_W),
-        .RD_LAT   (RD_LAT),
-        .OUT_DEPTH((p == HOST_PORT) ? 8 : 4)
+        .POS_W       (POS_W),
+        .RD_LAT      (RD_LAT),
+        .OUT_DEPTH   ((p == HOST_PORT) ? 8 : 4),
+        .WHOLE_FRAMES(p == XGMII_PORT),
+        .FRAME_DEPTH (FrameDepth)
     ) u_rd (
         .clk        (clk),
         .rst_n      (rst_n),
         .wide       (wide[p]),
+        .frame_level(frame_level[p]),
         .bind_ok    (bind_ok[p]),
         .deq_valid  (deq_valid[p]),
         .deq_ready  (deq_ready[p]),
@@ -388,8 +405,10 @@ module rsp_bufmgr
   end
 
   // GRANT
-  // An idle slot goes to a patch write, then to port 4 at 10 Gb/s (on the side
-  // of the slot first), then to the host reader and the host writer.
+  // An idle slot goes to a patch write, then to port 4 at 10 Gb/s, then to the
+  // host reader and the host writer. Port 4's writer goes before its reader,
+  // because its classifier cannot be held for long while the frame FIFO of its
+  // reader can wait.
   logic patch_gnt;
   logic fast;
 
@@ -406,12 +425,10 @@ module rsp_bufmgr
         rb_gnt = owner_mask;
       end else if (patch_i.valid) begin
         patch_gnt = 1'b1;
-      end else if (fast && owner_write && wb_req[XGMII_PORT]) begin
+      end else if (fast && wb_req[XGMII_PORT]) begin
         wb_gnt[XGMII_PORT] = 1'b1;
       end else if (fast && rb_req[XGMII_PORT]) begin
         rb_gnt[XGMII_PORT] = 1'b1;
-      end else if (fast && wb_req[XGMII_PORT]) begin
-        wb_gnt[XGMII_PORT] = 1'b1;
       end else if (rb_req[HOST_PORT]) begin
         rb_gnt[HOST_PORT] = 1'b1;
       end else if (wb_req[HOST_PORT]) begin

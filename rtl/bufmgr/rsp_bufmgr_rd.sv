@@ -5,11 +5,16 @@ module rsp_bufmgr_rd
     parameter int POS_W = 8,
     parameter int RD_LAT = 3,
     parameter int OUT_DEPTH = 4,
-    localparam int OutCountW = $clog2(OUT_DEPTH + 1)
+    parameter bit WHOLE_FRAMES = 1'b0,  // the frame FIFO of port 4 is used when wide
+    parameter int FRAME_DEPTH = 256,
+    parameter int ACT_DEPTH = 16,  // actions of frames read ahead into the frame FIFO
+    localparam int OutCountW = $clog2(OUT_DEPTH + 1),
+    localparam int LevelW = $clog2(FRAME_DEPTH + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic wide,   // two words a slot
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              wide,        // two words a slot
+    output logic [LevelW-1:0] frame_level, // words in the frame FIFO
 
     // DEQUEUE
     input  logic bind_ok,    // the egress is ready for the next frame
@@ -147,10 +152,21 @@ module rsp_bufmgr_rd
   assign next_cell_start = {base_idx + 1'b1, {CELL_WORD_W{1'b0}}};
   assign is_last = ended && pos_next >= npos;
   assign is_last_pair = ended && pos + POS_W'(2) >= npos;
-  assign room = (OutCountW + 1)'(inflight) + (OutCountW + 1)'(out_count) <
-      (OutCountW + 1)'(OUT_DEPTH);
-  assign room_pair = (OutCountW + 1)'(inflight) + (OutCountW + 1)'(out_count) + 1'b1 <
-      (OutCountW + 1)'(OUT_DEPTH);
+  logic frames_on;
+
+  assign frames_on = WHOLE_FRAMES && wide;
+
+  always_comb begin
+    if (frames_on) begin
+      room = (LevelW + 1)'(inflight) + (LevelW + 1)'(frame_level) < (LevelW + 1)'(FRAME_DEPTH);
+      room_pair = (LevelW + 1)'(inflight) + (LevelW + 1)'(frame_level) + 1'b1 <
+          (LevelW + 1)'(FRAME_DEPTH);
+    end else begin
+      room = (OutCountW + 1)'(inflight) + (OutCountW + 1)'(out_count) < (OutCountW + 1)'(OUT_DEPTH);
+      room_pair = (OutCountW + 1)'(inflight) + (OutCountW + 1)'(out_count) + 1'b1 <
+          (OutCountW + 1)'(OUT_DEPTH);
+    end
+  end
 
   // A pair is two neighbouring words of one cell, both already written.
   assign buf_req = state == RD_READ && pos < avail && in_cell && room;
@@ -367,35 +383,107 @@ module rsp_bufmgr_rd
           err: pipe1[RD_LAT-1].err
       };
 
+  logic  [1:0] push;
+  logic        small_valid;
+  word_t       small_word;
+
+  assign push = 2'(pipe0[RD_LAT-1].valid) + 2'(pipe1[RD_LAT-1].valid);
+
   rsp_bufmgr_fifo #(
       .WIDTH($bits(word_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (2'(pipe0[RD_LAT-1].valid) + 2'(pipe1[RD_LAT-1].valid)),
+      .push     (frames_on ? 2'd0 : push),
       .in_data0 (in_word0),
       .in_data1 (in_word1),
-      .pop      (2'(out_pop)),
-      .out_data0(out_word),
+      .pop      (2'(out_pop && !frames_on)),
+      .out_data0(small_word),
       .out_data1(unused_second),
       .count    (out_count)
   );
 
-  assign out_valid = out_count != '0;
-  assign out_pop   = out_valid && out_ready;
+  assign small_valid = out_count != '0;
+
+  // FRAME FIFO
+  if (WHOLE_FRAMES) begin : g_frames
+    logic  frames_valid;
+    word_t frames_word;
+
+    rsp_bufmgr_frame_fifo #(
+        .DEPTH(FRAME_DEPTH)
+    ) u_frames (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (frames_on ? push : 2'd0),
+        .in_word0 (in_word0),
+        .in_word1 (in_word1),
+        .out_valid(frames_valid),
+        .out_ready(out_ready && frames_on),
+        .out_word (frames_word),
+        .level    (frame_level)
+    );
+
+    assign out_valid = frames_on ? frames_valid : small_valid;
+    assign out_word  = frames_on ? frames_word : small_word;
+  end else begin : g_no_frames
+    assign frame_level = '0;
+    assign out_valid   = small_valid;
+    assign out_word    = small_word;
+  end
+
+  assign out_pop = out_valid && out_ready;
 
   // ACTION FIFO
   // Two actions, the older always in act_head, so the tagger's plan starts
   // from a register and not from a read pointer.
   action_t act_head;
   action_t act_next;
+  action_t act_in;
   logic    act_push;
   logic    act_pop;
+  logic    stage_ready;
 
-  assign act_in_ready = act_count != 2'd2;
-  assign act_push     = take_frame && act_in_ready;
-  assign act_pop      = out_pop && out_word.sof && act_count != '0;
+  assign stage_ready = act_count != 2'd2;
+  assign act_pop     = out_pop && out_word.sof && act_count != '0;
+
+  // At 10 Gb/s more frames wait in the frame FIFO than the two actions held
+  // here, so their actions queue in front in the order taken.
+  if (WHOLE_FRAMES) begin : g_act_queue
+    logic    queue_in_ready;
+    logic    queue_valid;
+    action_t queue_action;
+    logic [$clog2(ACT_DEPTH+1)-1:0] queue_count;
+
+    rsp_sync_fifo #(
+        .WIDTH($bits(action_t)),
+        .DEPTH(ACT_DEPTH)
+    ) u_act (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (take_frame && frames_on),
+        .in_ready (queue_in_ready),
+        .in_data  (deq_entry.action),
+        .out_valid(queue_valid),
+        .out_ready(stage_ready && frames_on),
+        .out_data (queue_action),
+        .count    (queue_count)
+    );
+
+    assign act_in_ready = frames_on ? queue_in_ready : stage_ready;
+    assign act_push = frames_on ? queue_valid && stage_ready : take_frame && stage_ready;
+    assign act_in = frames_on ? queue_action : deq_entry.action;
+
+    /* verilator lint_off UNUSEDSIGNAL */  // the queue level is not needed
+    logic unused_queue;
+    assign unused_queue = ^queue_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_act_queue
+    assign act_in_ready = stage_ready;
+    assign act_push     = take_frame && stage_ready;
+    assign act_in       = deq_entry.action;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -410,13 +498,13 @@ module rsp_bufmgr_rd
       if (act_count == 2'd2) begin
         act_head <= act_next;
       end else if (act_push) begin
-        act_head <= deq_entry.action;
+        act_head <= act_in;
       end
     end else if (act_push && act_count == '0) begin
-      act_head <= deq_entry.action;
+      act_head <= act_in;
     end
     if (act_push && (act_count == 2'd1) != act_pop) begin
-      act_next <= deq_entry.action;
+      act_next <= act_in;
     end
   end
 

@@ -16,6 +16,8 @@ package bufq_ref_pkg;
     int                  handle;
     bit                  truncated;
     int                  reports;  // truncation reports to the classifier
+    bit                  patched;  // words 1 to 3 written as in patch
+    logic         [63:0] patch    [META_WORDS];
     logic         [63:0] meta;
     byte unsigned        data                                             [];
   endclass
@@ -149,6 +151,9 @@ package bufq_ref_pkg;
       for (int i = 1; i < first_data && i < words.size(); i++) begin
         if (!words[i].meta) begin
           fail($sformatf("egress %0d copy %0d: metadata word %0d not marked", g, copy.id, i));
+        end
+        if (frame.patched && words[i].data != frame.patch[i]) begin
+          fail($sformatf("egress %0d copy %0d: patched word %0d differs", g, copy.id, i));
         end
       end
 

@@ -12,6 +12,7 @@ rtl/common/rsp_sync_fifo.sv
 -f rtl/queue/queue.f
 rtl/bufmgr/rsp_bufmgr_chk.sv
 rtl/bufmgr/rsp_bufmgr_fifo_chk.sv
+rtl/bufmgr/rsp_bufmgr_frame_fifo_chk.sv
 rtl/queue/rsp_queue_chk.sv
 dv/unit/bufq/bufq_ref_pkg.sv
 dv/unit/bufq/tb.sv

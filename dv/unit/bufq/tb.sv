@@ -32,12 +32,7 @@ module tb;
   rsp_copy_if copy_if ();
   rsp_enq_if enq_if ();
 
-  // The step converter's patch writes are not driven here.
   rsp_patch_if patch_if ();
-
-  assign patch_if.valid = 1'b0;
-  assign patch_if.addr  = '0;
-  assign patch_if.data  = '0;
 
   rsp_bufmgr u_buf (
       .clk      (clk),
@@ -106,6 +101,41 @@ module tb;
   bit        record_order;
   int        quiet_cycles;
   bit        fwd_busy;
+
+  // LINE-RATE MODELS
+  // A source on its line schedule hands words on in groups of four as the MAC
+  // would deliver them. A sink on its line takes words at the MAC's rate.
+  localparam real GMII_CYCLES_PER_BYTE = 3.2;
+  localparam real XGMII_CYCLES_PER_BYTE = 0.32;
+  localparam int LINE_OVERHEAD = 24;  // FCS, preamble and gap bytes a frame
+  localparam int MAC_FIFO_WORDS = 16;
+  localparam int SRC_GROUP = 4;
+
+  bit        line_src        [NUM_PORTS];
+  bit        line_sink       [NUM_PORTS];
+  real       cycles_per_byte [NUM_PORTS];
+  real       line_next       [NUM_PORTS];
+  real       sink_next       [NUM_PORTS];
+  int        lag_max         [NUM_PORTS];
+  int        overruns        [NUM_PORTS];
+  int        short_pct       [NUM_PORTS];
+  int        full_pct        [NUM_PORTS];
+  int        fast_copy_pct;
+  bit        patch_on;
+  int        patches;
+  bit        hold_decisions;
+  decision_c held            [        $];
+  bit        quota_model;
+  int        source_cells    [3];  // host, port 4, port 5
+  int        source_quota    [3];
+  int        quota_expected;
+  word_t     mac_words       [        $];
+  bit        mac_sending;
+  real       mac_next;
+  int        underruns;
+  longint    wire_cycles;
+  longint    backlog_idle;
+  longint    backlog_cycles;
 
 
   decision_c decisions       [        $];
@@ -212,6 +242,14 @@ module tb;
     end
   end
 
+  // Cells of a whole frame: the head cell holds the metadata and 12 data words.
+  function automatic int frame_cells(input int len);
+    int data_words;
+    data_words = (len + 7) / 8;
+    if (data_words <= CELL_WORDS - META_WORDS) return 1;
+    return 1 + (data_words - (CELL_WORDS - META_WORDS) + CELL_WORDS - 1) / CELL_WORDS;
+  endfunction
+
   // FORWARDING MODEL
   function automatic decision_c plan(input frame_c frame, input bit cut_through);
     decision_c decision;
@@ -225,6 +263,13 @@ module tb;
       count = ($urandom_range(99) < ct_pct) ? $urandom_range(1, 2) : 0;
     end else begin
       count = (frame.err) ? 0 : $urandom_range(0, sf_max);
+      if (!frame.err && egress_allowed[XGMII_PORT] && $urandom_range(99) < fast_copy_pct) begin
+        decision.egress.push_back(XGMII_PORT);
+        decision.qclass.push_back(QC_LOCAL);
+        decision.prio.push_back($urandom_range(7));
+        decision.discard.push_back(1'b0);
+        decision.convert.push_back($urandom_range(99) < convert_pct);
+      end
     end
     for (int i = 0; i < count; i++) begin
       int      egress;
@@ -241,7 +286,7 @@ module tb;
       decision.qclass.push_back(qclass);
       decision.prio.push_back($urandom_range(7));
       decision.discard.push_back($urandom_range(99) < discard_pct);
-      decision.convert.push_back($urandom_range(99) < convert_pct);
+      decision.convert.push_back(!(cut_through && patch_on) && $urandom_range(99) < convert_pct);
     end
     return decision;
   endfunction
@@ -257,11 +302,38 @@ module tb;
     return id;
   endfunction
 
+  // Words 1 to 3 of the head cell, each alone, as the step converter writes
+  // them. The neighbouring halves (metadata word 0 and the other patch word of
+  // the row) are checked by every later copy.
+  task automatic patch_frame(input frame_c frame);
+    int my_epoch;
+    my_epoch = epoch;
+    for (int w = 1; w < META_WORDS; w++) begin
+      logic [WORD_W-1:0] value;
+      value = {$urandom, $urandom};
+      patch_if.valid = 1'b1;
+      patch_if.addr = {handle_t'(frame.handle), CELL_WORD_W'(w)};
+      patch_if.data = value;
+      do @(posedge clk); while (!patch_if.ready && epoch == my_epoch);
+      if (epoch != my_epoch) return;
+      frame.patch[w] = value;
+      patches++;
+      @(negedge clk);
+      patch_if.valid = 1'b0;
+    end
+    frame.patched = 1;
+  endtask
+
   task automatic fwd_decide(input decision_c decision);
     int my_epoch;
     int added;
     my_epoch = epoch;
     added    = 0;
+    if (patch_on && !decision.cut_through && decision.frame.admitted) begin
+      patch_frame(decision.frame);
+      patch_if.valid = 1'b0;
+      if (epoch != my_epoch) return;
+    end
     for (int c = 0; c < NUM_QCLASS; c++) begin
       port_mask_t wanted;
       port_mask_t granted;
@@ -358,6 +430,9 @@ module tb;
     copy_if.handle     = '0;
     copy_if.add        = '0;
     copy_if.done       = 1'b0;
+    patch_if.valid     = 1'b0;
+    patch_if.addr      = '0;
+    patch_if.data      = '0;
     fwd_busy           = 1'b0;
     forever begin
       @(negedge clk);
@@ -370,6 +445,7 @@ module tb;
         enq_if.rsv_valid   = 1'b0;
         enq_if.unrsv_valid = 1'b0;
         copy_if.valid      = 1'b0;
+        patch_if.valid     = 1'b0;
         fwd_busy           = 1'b0;
       end
     end
@@ -383,12 +459,23 @@ module tb;
       int     nwords;
       int     my_epoch;
       meta0_t meta;
+      real    start;
 
       my_epoch = epoch;
       frame    = new();
       frame.id = next_frame_id++;
       frame.port = p;
-      if ($urandom_range(99) < long_pct) begin
+      if (line_src[p]) begin
+        int pick;
+        pick = $urandom_range(99);
+        if (pick < short_pct[p]) begin
+          frame.len = $urandom_range(MIN_FRAME_BYTES, 65);
+        end else if (pick < short_pct[p] + full_pct[p]) begin
+          frame.len = 1518;
+        end else begin
+          frame.len = $urandom_range(MIN_FRAME_BYTES, 1518);
+        end
+      end else if ($urandom_range(99) < long_pct) begin
         frame.len = $urandom_range(MIN_FRAME_BYTES, MAX_FRAME_BYTES);
       end else begin
         frame.len = $urandom_range(MIN_FRAME_BYTES, 200);
@@ -424,11 +511,35 @@ module tb;
         words.push_back(word);
       end
 
+      // The line delivers the frame whether or not the writer keeps up.
+      start = line_next[p];
+      if (line_src[p]) begin
+        line_next[p] += real'(frame.len + LINE_OVERHEAD) * cycles_per_byte[p];
+      end
+
       for (int i = 0; i < words.size(); i++) begin
+        if (line_src[p]) begin
+          int group_end;
+          group_end = (i / SRC_GROUP + 1) * SRC_GROUP;
+          if (group_end > words.size()) group_end = words.size();
+          while (real'(now) < start + real'(8 * group_end) * cycles_per_byte[p]) begin
+            @(negedge clk);
+          end
+        end
         wr_if[p].valid = 1'b1;
         wr_if[p].word  = words[i];
         do @(posedge clk); while (!wr_if[p].ready && epoch == my_epoch);
         if (epoch != my_epoch) return;
+        if (line_src[p]) begin
+          int released;
+          int lag;
+          released = int'($floor((real'(now) - start) / (8.0 * cycles_per_byte[p])));
+          released = (released / SRC_GROUP) * SRC_GROUP;
+          if (released > words.size()) released = words.size();
+          lag = released - i;
+          if (lag > lag_max[p]) lag_max[p] = lag;
+          if (lag > MAC_FIFO_WORDS) overruns[p]++;
+        end
         if (i == 0) begin
           check(adm_if[p].valid, $sformatf("port %0d: no admission result with sof", p));
           frame.admitted = adm_if[p].admitted;
@@ -440,23 +551,40 @@ module tb;
             if (frame.gen && int'(u_buf.u_free.free_count) <= int'(glb.gen_reserve))
               gen_in_reserve++;
             last_admitted[p] = frame;
-            decisions.push_back(plan(frame, 1'b1));
+            if (hold_decisions) held.push_back(plan(frame, 1'b1));
+            else decisions.push_back(plan(frame, 1'b1));
           end else begin
             rejected_count++;
+          end
+          if (quota_model && p >= XGMII_PORT) begin
+            int source;
+            bit expected;
+            source   = (p == HOST_PORT) ? 0 : p - XGMII_PORT + 1;
+            expected = source_cells[source] < source_quota[source];
+            check(frame.admitted == expected, $sformatf(
+                  "port %0d: frame admitted %0b with %0d of %0d cells held",
+                  p,
+                  frame.admitted,
+                  source_cells[source],
+                  source_quota[source]
+                  ));
+            if (frame.admitted) source_cells[source] += frame_cells(frame.len);
+            else quota_expected++;
           end
         end else if (adm_if[p].valid) begin
           check(0, $sformatf("port %0d: admission result without sof", p));
         end
         if (words[i].eof && frame.admitted) begin
-          decisions.push_back(plan(frame, 1'b0));
+          if (hold_decisions) held.push_back(plan(frame, 1'b0));
+          else decisions.push_back(plan(frame, 1'b0));
         end
         @(negedge clk);
         wr_if[p].valid = 1'b0;
-        if (word_gap_max[p] != 0) begin
+        if (word_gap_max[p] != 0 && !line_src[p]) begin
           repeat ($urandom_range(word_gap_max[p])) @(negedge clk);
         end
       end
-      repeat ($urandom_range(4, 20)) @(negedge clk);
+      if (!line_src[p]) repeat ($urandom_range(4, 20)) @(negedge clk);
     endtask
 
     initial begin
@@ -486,7 +614,9 @@ module tb;
       tx_level[g] = '0;
       forever begin
         repeat (16) @(negedge clk);
-        if ($urandom_range(99) < tx_busy_pct) begin
+        if (line_sink[g]) begin
+          if (g != XGMII_PORT) tx_level[g] = '0;
+        end else if ($urandom_range(99) < tx_busy_pct) begin
           tx_level[g] = tx_level_t'($urandom_range(4, 16));
         end else begin
           tx_level[g] = tx_level_t'($urandom_range(3));
@@ -505,7 +635,22 @@ module tb;
       rd_if[g].ready = 1'b0;
       forever begin
         @(negedge clk);
-        rd_if[g].ready = $urandom_range(99) < ready_pct[g];
+        if (!line_sink[g]) begin
+          rd_if[g].ready = $urandom_range(99) < ready_pct[g];
+        end else if (g == XGMII_PORT) begin
+          rd_if[g].ready = mac_words.size() < MAC_FIFO_WORDS;
+        end else begin
+          rd_if[g].ready = real'(now) >= sink_next[g];
+        end
+      end
+    end
+
+    // A GMII sink takes a word per 8 byte times and leaves the gap after a frame.
+    always @(posedge clk) begin
+      if (rst_n && line_sink[g] && g != XGMII_PORT && rd_if[g].valid && rd_if[g].ready) begin
+        if (sink_next[g] < real'(now)) sink_next[g] = real'(now);
+        if (!rd_if[g].word.meta) sink_next[g] += 8.0 * cycles_per_byte[g];
+        if (rd_if[g].word.eof) sink_next[g] += real'(LINE_OVERHEAD) * cycles_per_byte[g];
       end
     end
 
@@ -535,6 +680,74 @@ module tb;
           words.delete();
         end
       end
+    end
+  end
+
+  // 10 GB/S TRANSMIT MODEL
+  // Port 4's MAC holds 16 words, sends a data word every 2.56 cycles and the
+  // overhead bytes after each frame. Metadata words take no wire time here,
+  // since the tagger removes them. An empty FIFO inside a frame is an underrun.
+  // A frame queued at least its own wire time before the last one left the
+  // MAC is back to back with it, and wire time lost before it starts is a gap.
+  longint queued_at [$];
+  int     queued_len[$];
+  longint last_eof;
+  longint idle_since_eof;
+
+  always @(posedge clk) begin
+    if (!rst_n || !line_sink[XGMII_PORT]) begin
+      queued_at.delete();
+      queued_len.delete();
+    end else if (rd_if[XGMII_PORT].valid && rd_if[XGMII_PORT].ready &&
+                 rd_if[XGMII_PORT].word.sof) begin
+      int seq;
+      seq = int'(rd_if[XGMII_PORT].act.seq);
+      queued_at.push_back(model.copies.exists(seq) ? model.copies[seq].enqueued_at : now);
+      queued_len.push_back(model.copies.exists(seq) ? model.copies[seq].frame.len : 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !line_sink[XGMII_PORT]) begin
+      mac_words.delete();
+      mac_sending    = 0;
+      last_eof       = now;
+      idle_since_eof = 0;
+      mac_next    = real'(now);
+    end else begin
+      if (rd_if[XGMII_PORT].valid && rd_if[XGMII_PORT].ready) begin
+        mac_words.push_back(rd_if[XGMII_PORT].word);
+      end
+      while (mac_words.size() != 0 && mac_words[0].meta) void'(mac_words.pop_front());
+      if (real'(now) >= mac_next) begin
+        if (mac_words.size() != 0) begin
+          word_t word;
+          word = mac_words.pop_front();
+          if (!mac_sending && queued_at.size() != 0) begin
+            if (real'(last_eof - queued_at[0]) >=
+                real'(queued_len[0] + LINE_OVERHEAD) * XGMII_CYCLES_PER_BYTE) begin
+              backlog_idle += idle_since_eof;
+            end
+            void'(queued_at.pop_front());
+            void'(queued_len.pop_front());
+          end
+          mac_sending = !word.eof;
+          mac_next += 8.0 * XGMII_CYCLES_PER_BYTE;
+          if (word.eof) begin
+            mac_next += real'(LINE_OVERHEAD) * XGMII_CYCLES_PER_BYTE;
+            last_eof       = now;
+            idle_since_eof = 0;
+          end
+        end else if (mac_sending) begin
+          underruns++;
+        end else begin
+          mac_next = real'(now);
+          idle_since_eof++;
+        end
+      end
+      if (mac_sending || real'(now) < mac_next) wire_cycles++;
+      if (deq_if[XGMII_PORT].valid || mac_words.size() != 0 || mac_sending) backlog_cycles++;
+      tx_level[XGMII_PORT] = tx_level_t'(mac_words.size());
     end
   end
 
@@ -594,6 +807,21 @@ module tb;
     end
     set_ready(80);
     set_gap(40, 4);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      line_src[p]        = 0;
+      line_sink[p]       = 0;
+      cycles_per_byte[p] = (p == XGMII_PORT) ? XGMII_CYCLES_PER_BYTE : GMII_CYCLES_PER_BYTE;
+      short_pct[p]       = 0;
+      full_pct[p]        = 0;
+      lag_max[p]         = 0;
+      overruns[p]        = 0;
+    end
+    glb.il0_quota  = 12'(NUM_CELLS);
+    glb.il1_quota  = 12'(NUM_CELLS);
+    fast_copy_pct  = 0;
+    patch_on       = 0;
+    hold_decisions = 0;
+    quota_model    = 0;
     long_pct       = 15;
     err_pct        = 5;
     gen_pct        = 20;
@@ -719,6 +947,9 @@ module tb;
     set_traffic(0);
     set_ready(100);
     port_up = '1;
+    for (int g = 0; g < NUM_GMII; g++) begin
+      if (g != XGMII_PORT) line_sink[g] = 0;
+    end
     wait_drivers_idle();
     while (quiet_cycles < DRAIN_QUIET) @(negedge clk);
     for (int g = 0; g < NUM_PORTS; g++) begin
@@ -912,6 +1143,188 @@ module tb;
     check(host_room, "quota: no host room after the drain");
   endtask
 
+  // SLOT USE
+  // Counted from the grants, for the bandwidth figures printed by the phases.
+  longint fast_write_words;
+  longint fast_read_words;
+  longint fast_borrowed;
+  longint gmii_idle_slots;
+  longint slot_cycles;
+  int     fast_fifo_max;
+
+  always @(posedge clk) begin
+    if (rst_n && buf_init_done) begin
+      int owner;
+      slot_cycles++;
+      owner = int'(u_buf.slot) / 2;
+      if (u_buf.wb_gnt[XGMII_PORT]) fast_write_words += 1 + u_buf.wb_pair[XGMII_PORT];
+      if (u_buf.rb_gnt[XGMII_PORT]) fast_read_words += 1 + u_buf.rb_pair[XGMII_PORT];
+      if (owner < NUM_GMII && owner != XGMII_PORT) begin
+        if (!u_buf.wb_gnt[owner] && !u_buf.rb_gnt[owner]) begin
+          gmii_idle_slots++;
+          if (u_buf.wb_gnt[XGMII_PORT] || u_buf.rb_gnt[XGMII_PORT]) fast_borrowed++;
+        end
+      end
+      if (int'(u_buf.g_wr[XGMII_PORT].u_wr.fifo_count) > fast_fifo_max) begin
+        fast_fifo_max = int'(u_buf.g_wr[XGMII_PORT].u_wr.fifo_count);
+      end
+    end
+  end
+
+  task automatic clear_slot_use();
+    fast_write_words = 0;
+    fast_read_words  = 0;
+    fast_borrowed    = 0;
+    gmii_idle_slots  = 0;
+    slot_cycles      = 0;
+    fast_fifo_max    = 0;
+    underruns        = 0;
+    wire_cycles      = 0;
+    backlog_idle     = 0;
+    backlog_cycles   = 0;
+  endtask
+
+  task automatic report_slot_use(input string name);
+    real us;
+    real rounds;
+    us     = real'(slot_cycles) * 2.5e-3;
+    rounds = real'(slot_cycles) / 16.0;
+    $display("%s: port 4 wrote %0.1f MB/s and read %0.1f MB/s, %0.2f idle GMII slots a round",
+             name, real'(fast_write_words) * 8.0 / us, real'(fast_read_words) * 8.0 / us,
+             real'(gmii_idle_slots) / rounds);
+    $display("%s: port 4 used %0.2f idle GMII slots a round, writer FIFO up to %0d words", name,
+             real'(fast_borrowed) / rounds, fast_fifo_max);
+    $display("%s: ingress lag up to %0d words on port 4, %0p on all ports", name,
+             lag_max[XGMII_PORT], lag_max);
+    $display("%s: port 4 wire busy %0.1f %% while backlogged, %0d cycles of gaps, %0d underruns",
+             name, 100.0 * real'(wire_cycles) / real'(backlog_cycles > 0 ? backlog_cycles : 1),
+             backlog_idle, underruns);
+  endtask
+
+  task automatic start_line(input int port);
+    line_src[port]  = 1;
+    line_next[port] = real'(now);
+    traffic_on[port] = 1;
+  endtask
+
+  // Port 4 at 10 Gb/s beside five GMII ports at line rate. Every source keeps
+  // its line schedule, and a word that would wait more than the MAC's FIFO
+  // holds counts as an overrun. The GMII frames are long, which leaves the
+  // fewest idle slots. Half of port 4's frames are 61 to 65 bytes.
+  task automatic phase_fast();
+    defaults();
+    glb.xgmii_attach = 1'b1;
+    ct_allowed[XGMII_PORT] = 0;
+    patch_on      = 1;
+    convert_pct   = 20;
+    fast_copy_pct = 25;
+    err_pct       = 2;
+    set_gap(0, 4);
+    for (int g = 0; g < NUM_GMII; g++) begin
+      line_sink[g] = 1;
+      sink_next[g] = real'(now);
+      if (g != XGMII_PORT) full_pct[g] = 80;
+    end
+    rd_if[HOST_PORT].ready = 1'b1;
+    ready_pct[HOST_PORT] = 100;
+    short_pct[XGMII_PORT] = 50;
+    full_pct[XGMII_PORT] = 20;
+    patches = 0;
+    clear_slot_use();
+    for (int p = 0; p < NUM_GMII; p++) start_line(p);
+    traffic_on[HOST_PORT] = 1;
+    repeat (100000) @(negedge clk);
+    report_slot_use("fast");
+    for (int p = 0; p < NUM_GMII; p++) begin
+      check(overruns[p] == 0, $sformatf("fast: port %0d fell %0d times more than %0d words behind its line",
+            p, overruns[p], MAC_FIFO_WORDS));
+    end
+    check(underruns == 0, $sformatf("fast: %0d underrun cycles on port 4", underruns));
+    check(patches > 0, $sformatf("fast: %0d patch writes", patches));
+    drain_and_check("fast");
+    glb.xgmii_attach = 1'b0;
+  endtask
+
+  // Back-to-back frames to port 4 at 10 Gb/s: every frame from port 4 and the
+  // host is copied to port 4, under the same GMII load.
+  task automatic phase_fast_egress();
+    defaults();
+    glb.xgmii_attach = 1'b1;
+    ct_allowed[XGMII_PORT] = 0;
+    fast_copy_pct = 100;
+    err_pct       = 0;
+    sf_max        = 1;
+    for (int g = 0; g < NUM_GMII; g++) begin
+      line_sink[g] = 1;
+      sink_next[g] = real'(now);
+      if (g != XGMII_PORT) full_pct[g] = 80;
+    end
+    ready_pct[HOST_PORT] = 100;
+    short_pct[XGMII_PORT] = 30;
+    full_pct[XGMII_PORT] = 30;
+    set_gap(0, 0);
+    clear_slot_use();
+    for (int p = 0; p < NUM_GMII; p++) start_line(p);
+    traffic_on[HOST_PORT] = 1;
+    repeat (100000) @(negedge clk);
+    report_slot_use("fast egress");
+    check(underruns == 0, $sformatf("fast egress: %0d underrun cycles on port 4", underruns));
+    check(backlog_idle == 0, $sformatf(
+          "fast egress: %0d cycles lost between back-to-back frames on port 4", backlog_idle));
+    drain_and_check("fast egress");
+    glb.xgmii_attach = 1'b0;
+  endtask
+
+  // One quota per local source. Egress is stalled and no frame is released, so
+  // the cells each source holds follow from the frames admitted alone.
+  task automatic phase_quota_source();
+    int free_cells;
+    bit expected_room;
+    defaults();
+    set_ready(0);
+    set_gap(0, 0);
+    long_pct        = 50;
+    gen_pct         = 0;
+    err_pct         = 0;
+    glb.host_quota  = 12'd60;
+    glb.il0_quota   = 12'd90;
+    glb.il1_quota   = 12'd30;
+    source_quota[0] = 60;
+    source_quota[1] = 90;
+    source_quota[2] = 30;
+    source_cells    = '{0, 0, 0};
+    quota_expected  = 0;
+    buf_quota       = 0;
+    quota_model     = 1;
+    hold_decisions  = 1;
+    traffic_on[4]   = 1;
+    traffic_on[5]   = 1;
+    traffic_on[HOST_PORT] = 1;
+    repeat (20000) @(negedge clk);
+    set_traffic(0);
+    wait_drivers_idle();
+    repeat (20) @(negedge clk);
+    check(quota_expected > 0 && buf_quota == quota_expected, $sformatf(
+          "quota per source: %0d frames refused, %0d expected", buf_quota, quota_expected));
+    for (int i = 0; i < 3; i++) begin
+      check(source_cells[i] >= source_quota[i] && source_cells[i] < source_quota[i] + 13,
+            $sformatf("quota per source: source %0d holds %0d cells against %0d", i,
+                      source_cells[i], source_quota[i]));
+    end
+    free_cells = NUM_CELLS - NUM_PORTS - source_cells[0] - source_cells[1] - source_cells[2];
+    expected_room = source_cells[0] + 13 <= source_quota[0] &&
+        free_cells >= int'(glb.gen_reserve) + 13;
+    check(host_room == expected_room, $sformatf("quota per source: host room %0b, expected %0b",
+          host_room, expected_room));
+    glb.host_quota = 12'(source_cells[0] + 13);
+    repeat (4) @(negedge clk);
+    check(host_room, "quota per source: no host room with 13 cells left under the quota");
+    quota_model    = 0;
+    hold_decisions = 0;
+    while (held.size() != 0) decisions.push_back(held.pop_front());
+    drain_and_check("quota per source");
+  endtask
+
   // Port taken out with copies queued for it
   task automatic phase_port_down();
     defaults();
@@ -978,6 +1391,8 @@ module tb;
     if (only == "" || only == "quota") phase_quota();
     if (only == "" || only == "port_down") phase_port_down();
     if (only == "" || only == "reset") phase_reset();
+    if (only == "" || only == "fast") phase_fast();
+    if (only == "" || only == "fast_egress") phase_fast_egress();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
