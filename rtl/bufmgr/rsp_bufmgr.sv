@@ -25,6 +25,8 @@ module rsp_bufmgr
   localparam int RD_LAT = 3;
   localparam int CountW = CELL_W + 1;
   localparam int SlotW = 4;
+  localparam int Il0Port = XGMII_PORT;
+  localparam int Il1Port = XGMII_PORT + 1;
 
   // A GMII reader takes its next entry only while its MAC holds at most this
   // many words, so that a ring frame queued during the tail of a frame is
@@ -85,7 +87,7 @@ module rsp_bufmgr
   logic       [NUM_PORTS-1:0][NCELL_W-1:0] end_ncells;
   flen_t                                   end_len        [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              end_err;
-  logic       [NUM_PORTS-1:0]              end_local;
+  quota_src_e                              end_source     [NUM_PORTS];
 
   // READERS
   logic       [NUM_PORTS-1:0]              st_req;
@@ -113,16 +115,19 @@ module rsp_bufmgr
   logic                                    spare_load;
   logic                                    acct_init_done;
   logic       [   CountW-1:0]              free_count;
-  logic       [   CountW-1:0]              local_cells;
+  logic       [   CountW-1:0]              host_cells;
+  logic       [   CountW-1:0]              il0_cells;
+  logic       [   CountW-1:0]              il1_cells;
+  logic       [   CountW-1:0]              rel_cells;
   logic                                    room_ok;
-  logic                                    quota_ok;
+  logic       [NUM_PORTS-1:0]              quota_ok;
   logic                                    cell_free;
   logic                                    rel_valid;
   logic                                    rel_ready;
   cell_t                                   rel_head;
   cell_t                                   rel_tail;
   logic       [  NCELL_W-1:0]              rel_ncells;
-  logic                                    rel_local;
+  quota_src_e                              rel_source;
   logic                                    copy_overflow;
 
   // SLOT ROUND
@@ -164,27 +169,43 @@ module rsp_bufmgr
   end
   logic unused_taps;
   assign unused_taps = ^{cell_take[3:0], copy_overflow, glb.forget_time, glb.ring_limit,
-                         glb.local_limit, glb.hold_time, glb.il0_quota, glb.il1_quota,
+                         glb.local_limit, glb.hold_time,
                          glb.xgmii_attach};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADMISSION STATE
   assign init_done = free_init_done && acct_init_done;
   assign room_ok = free_count > CountW'(glb.gen_reserve);
-  assign quota_ok = local_cells < glb.host_quota;
   assign cell_free = free_count != '0;
+
+  // QUOTAS
+  // Each local source counts the cells of its own frames, from the cell taken
+  // to the frame's release. Generator frames count nowhere.
+  assign rel_cells = (rel_valid && rel_ready) ? CountW'(rel_ncells) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      local_cells <= '0;
-      host_room   <= 1'b0;
+      host_cells <= '0;
+      il0_cells  <= '0;
+      il1_cells  <= '0;
+      host_room  <= 1'b0;
     end else begin
-      local_cells <= local_cells + CountW'(cell_take[4]) + CountW'(cell_take[5]) +
-          CountW'(cell_take[6]) - ((rel_valid && rel_ready && rel_local) ?
-          CountW'(rel_ncells) : '0);
-      host_room <= init_done && (local_cells + CountW'(MAX_CELLS) <= glb.host_quota) &&
+      host_cells <= host_cells + CountW'(cell_take[HOST_PORT]) -
+          ((rel_source == QUOTA_HOST) ? rel_cells : '0);
+      il0_cells <= il0_cells + CountW'(cell_take[Il0Port]) -
+          ((rel_source == QUOTA_IL0) ? rel_cells : '0);
+      il1_cells <= il1_cells + CountW'(cell_take[Il1Port]) -
+          ((rel_source == QUOTA_IL1) ? rel_cells : '0);
+      host_room <= init_done && (host_cells + CountW'(MAX_CELLS) <= glb.host_quota) &&
           (free_count >= CountW'(glb.gen_reserve) + CountW'(MAX_CELLS));
     end
+  end
+
+  always_comb begin
+    quota_ok = '1;
+    quota_ok[HOST_PORT] = host_cells < glb.host_quota;
+    quota_ok[Il0Port] = il0_cells < glb.il0_quota;
+    quota_ok[Il1Port] = il1_cells < glb.il1_quota;
   end
 
   // LATE BINDING
@@ -233,7 +254,7 @@ module rsp_bufmgr
         .trunc_valid   (trunc_valid[p]),
         .truncated     (truncated[p]),
         .room_ok       (room_ok),
-        .quota_ok      (quota_ok),
+        .quota_ok      (quota_ok[p]),
         .cell_free     (cell_free),
         .alloc_req     (alloc_req[p]),
         .alloc_gnt     (alloc_gnt[p]),
@@ -262,7 +283,7 @@ module rsp_bufmgr
         .end_ncells    (end_ncells[p]),
         .end_len       (end_len[p]),
         .end_err       (end_err[p]),
-        .end_local     (end_local[p]),
+        .end_source    (end_source[p]),
         .evt           (evt[p])
     );
   end
@@ -361,7 +382,7 @@ module rsp_bufmgr
       .end_ncells   (end_ncells),
       .end_len      (end_len),
       .end_err      (end_err),
-      .end_local    (end_local),
+      .end_source   (end_source),
       .done_req     (done_req),
       .done_gnt     (done_gnt),
       .done_handle  (done_handle),
@@ -376,7 +397,7 @@ module rsp_bufmgr
       .rel_head     (rel_head),
       .rel_tail     (rel_tail),
       .rel_ncells   (rel_ncells),
-      .rel_local    (rel_local),
+      .rel_source   (rel_source),
       .copy_overflow(copy_overflow)
   );
 

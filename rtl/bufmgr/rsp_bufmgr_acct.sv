@@ -17,14 +17,14 @@ module rsp_bufmgr_acct
     input logic                 copy_done,
 
     // WRITER ENDS
-    input  logic    [NUM_PORTS-1:0]              end_req,
-    output logic    [NUM_PORTS-1:0]              end_gnt,
-    input  handle_t                              end_handle[NUM_PORTS],
-    input  cell_t                                end_tail  [NUM_PORTS],
-    input  logic    [NUM_PORTS-1:0][NCELL_W-1:0] end_ncells,
-    input  flen_t                                end_len   [NUM_PORTS],
-    input  logic    [NUM_PORTS-1:0]              end_err,
-    input  logic    [NUM_PORTS-1:0]              end_local,
+    input  logic       [NUM_PORTS-1:0]              end_req,
+    output logic       [NUM_PORTS-1:0]              end_gnt,
+    input  handle_t                                 end_handle[NUM_PORTS],
+    input  cell_t                                   end_tail  [NUM_PORTS],
+    input  logic       [NUM_PORTS-1:0][NCELL_W-1:0] end_ncells,
+    input  flen_t                                   end_len   [NUM_PORTS],
+    input  logic       [NUM_PORTS-1:0]              end_err,
+    input  quota_src_e                              end_source[NUM_PORTS],
 
     // READER DONES
     input  logic    [NUM_PORTS-1:0] done_req,
@@ -40,12 +40,12 @@ module rsp_bufmgr_acct
     output logic                    st_err,
 
     // RELEASE
-    output logic                rel_valid,
-    input  logic                rel_ready,
-    output cell_t               rel_head,
-    output cell_t               rel_tail,
-    output logic  [NCELL_W-1:0] rel_ncells,
-    output logic                rel_local,
+    output logic                     rel_valid,
+    input  logic                     rel_ready,
+    output cell_t                    rel_head,
+    output cell_t                    rel_tail,
+    output logic       [NCELL_W-1:0] rel_ncells,
+    output quota_src_e               rel_source,
 
     output logic copy_overflow
 );
@@ -57,12 +57,12 @@ module rsp_bufmgr_acct
 
   typedef struct packed {
     logic                  ended;
-    logic                  decided;      // last decision made
+    logic                  decided;  // last decision made
     logic [CopyCountW-1:0] queued;
     logic [CopyCountW-1:0] read;
     cell_t                 tail;
     logic [NCELL_W-1:0]    ncells;
-    logic                  local_frame;
+    quota_src_e            source;
   } count_t;
 
   typedef struct packed {
@@ -84,14 +84,14 @@ module rsp_bufmgr_acct
     logic               decided;
     cell_t              tail;
     logic [NCELL_W-1:0] ncells;
-    logic               local_frame;
+    quota_src_e         source;
   } event_t;
 
   typedef struct packed {
     cell_t              head;
     cell_t              tail;
     logic [NCELL_W-1:0] ncells;
-    logic               local_frame;
+    quota_src_e         source;
   } rel_t;
 
   logic                              init_busy;
@@ -204,11 +204,11 @@ module rsp_bufmgr_acct
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (end_gnt[p]) begin
-        ev_a.kind        = EV_END;
-        ev_a.handle      = end_handle[p];
-        ev_a.tail        = end_tail[p];
-        ev_a.ncells      = end_ncells[p];
-        ev_a.local_frame = end_local[p];
+        ev_a.kind   = EV_END;
+        ev_a.handle = end_handle[p];
+        ev_a.tail   = end_tail[p];
+        ev_a.ncells = end_ncells[p];
+        ev_a.source = end_source[p];
       end
       if (done_gnt[p]) begin
         ev_a.kind   = EV_DONE;
@@ -236,10 +236,10 @@ module rsp_bufmgr_acct
         cnt_next.decided = cnt_rdata.decided || ev_b.decided;
       end
       EV_END: begin
-        cnt_next.ended       = 1'b1;
-        cnt_next.tail        = ev_b.tail;
-        cnt_next.ncells      = ev_b.ncells;
-        cnt_next.local_frame = ev_b.local_frame;
+        cnt_next.ended  = 1'b1;
+        cnt_next.tail   = ev_b.tail;
+        cnt_next.ncells = ev_b.ncells;
+        cnt_next.source = ev_b.source;
       end
       default: begin
         cnt_next.read = cnt_rdata.read + 1'b1;
@@ -335,7 +335,7 @@ module rsp_bufmgr_acct
           head: ev_b.handle,
           tail: cnt_next.tail,
           ncells: cnt_next.ncells,
-          local_frame: cnt_next.local_frame
+          source: cnt_next.source
       };
 
   rsp_sync_fifo #(
@@ -356,7 +356,7 @@ module rsp_bufmgr_acct
   assign rel_head   = rel_out.head;
   assign rel_tail   = rel_out.tail;
   assign rel_ncells = rel_out.ncells;
-  assign rel_local  = rel_out.local_frame;
+  assign rel_source = rel_out.source;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the release FIFO always has room, see issue_ok
   logic unused_levels;

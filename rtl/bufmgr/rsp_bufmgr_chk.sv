@@ -23,24 +23,28 @@ module rsp_bufmgr_chk
     input word_t                   rd_word       [NUM_PORTS],
     input action_t                 rd_act        [NUM_PORTS],
 
-    input logic      [          3:0] slot,
-    input logic                      fast,
-    input logic      [NUM_PORTS-1:0] wb_req,
-    input logic      [NUM_PORTS-1:0] rb_req,
-    input logic      [NUM_PORTS-1:0] wb_pair,
-    input logic      [NUM_PORTS-1:0] rb_pair,
-    input logic      [NUM_PORTS-1:0] wb_gnt,
-    input logic      [NUM_PORTS-1:0] rb_gnt,
-    input logic                      patch_gnt,
-    input buf_addr_t                 wb_addr      [NUM_PORTS],
-    input buf_addr_t                 rb_addr      [NUM_PORTS],
-    input logic      [NUM_PORTS-1:0] alloc_gnt,
-    input cell_t                     alloc_cell,
-    input logic      [     CELL_W:0] free_count,
-    input logic      [     CELL_W:0] local_cells,
-    input logic                      copy_overflow,
-    input logic                      rel_valid,
-    input logic                      rel_ready
+    input logic       [          3:0] slot,
+    input logic                       fast,
+    input logic       [NUM_PORTS-1:0] wb_req,
+    input logic       [NUM_PORTS-1:0] rb_req,
+    input logic       [NUM_PORTS-1:0] wb_pair,
+    input logic       [NUM_PORTS-1:0] rb_pair,
+    input logic       [NUM_PORTS-1:0] wb_gnt,
+    input logic       [NUM_PORTS-1:0] rb_gnt,
+    input logic                       patch_gnt,
+    input buf_addr_t                  wb_addr      [NUM_PORTS],
+    input buf_addr_t                  rb_addr      [NUM_PORTS],
+    input logic       [NUM_PORTS-1:0] alloc_gnt,
+    input cell_t                      alloc_cell,
+    input logic       [     CELL_W:0] free_count,
+    input logic       [     CELL_W:0] host_cells,
+    input logic       [     CELL_W:0] il0_cells,
+    input logic       [     CELL_W:0] il1_cells,
+    input logic       [     CELL_W:0] rel_cells,
+    input quota_src_e                 rel_source,
+    input logic                       copy_overflow,
+    input logic                       rel_valid,
+    input logic                       rel_ready
 );
 
   default clocking cb @(posedge clk);
@@ -189,9 +193,30 @@ module rsp_bufmgr_chk
   assert property (free_count <= (CELL_W + 1)'(NUM_CELLS))
   else $error("free list holds %0d cells", free_count);
 
-  a_local_count :
-  assert property (local_cells <= (CELL_W + 1)'(NUM_CELLS))
-  else $error("local cell count out of range: %0d", local_cells);
+  // QUOTA COUNTS
+  a_host_count :
+  assert property (host_cells <= (CELL_W + 1)'(NUM_CELLS))
+  else $error("host cell count out of range: %0d", host_cells);
+
+  a_il0_count :
+  assert property (il0_cells <= (CELL_W + 1)'(NUM_CELLS))
+  else $error("port 4 cell count out of range: %0d", il0_cells);
+
+  a_il1_count :
+  assert property (il1_cells <= (CELL_W + 1)'(NUM_CELLS))
+  else $error("port 5 cell count out of range: %0d", il1_cells);
+
+  a_host_release :
+  assert property (rel_source == QUOTA_HOST |-> rel_cells <= host_cells)
+  else $error("host releases %0d cells of %0d counted", rel_cells, host_cells);
+
+  a_il0_release :
+  assert property (rel_source == QUOTA_IL0 |-> rel_cells <= il0_cells)
+  else $error("port 4 releases %0d cells of %0d counted", rel_cells, il0_cells);
+
+  a_il1_release :
+  assert property (rel_source == QUOTA_IL1 |-> rel_cells <= il1_cells)
+  else $error("port 5 releases %0d cells of %0d counted", rel_cells, il1_cells);
 
   a_copy_fifo :
   assert property (!copy_overflow)
@@ -296,7 +321,11 @@ bind rsp_bufmgr rsp_bufmgr_chk u_chk (
     .alloc_gnt     (alloc_gnt),
     .alloc_cell    (alloc_cell),
     .free_count    (free_count),
-    .local_cells   (local_cells),
+    .host_cells    (host_cells),
+    .il0_cells     (il0_cells),
+    .il1_cells     (il1_cells),
+    .rel_cells     (rel_cells),
+    .rel_source    (rel_source),
     .copy_overflow (copy_overflow),
     .rel_valid     (rel_valid),
     .rel_ready     (rel_ready)

@@ -26,7 +26,7 @@ module rsp_bufmgr_wr
     output logic    trunc_valid,
     output logic    truncated,
     input  logic    room_ok,         // free cells above the generator reserve
-    input  logic    quota_ok,        // local cells under the quota
+    input  logic    quota_ok,        // cells of this port's source under its quota
     input  logic    cell_free,       // free list not empty
 
     // SPARE CELL
@@ -58,19 +58,22 @@ module rsp_bufmgr_wr
     output logic                live_err,
 
     // FRAME END
-    output logic                  end_req,
-    input  logic                  end_gnt,
-    output handle_t               end_handle,
-    output cell_t                 end_tail,
-    output logic    [NCELL_W-1:0] end_ncells,
-    output flen_t                 end_len,
-    output logic                  end_err,
-    output logic                  end_local,
+    output logic                     end_req,
+    input  logic                     end_gnt,
+    output handle_t                  end_handle,
+    output cell_t                    end_tail,
+    output logic       [NCELL_W-1:0] end_ncells,
+    output flen_t                    end_len,
+    output logic                     end_err,
+    output quota_src_e               end_source,
 
     output buf_evt_t evt
 );
 
-  localparam bit Local = PORT >= port_t'(4);
+  localparam quota_src_e Source = (PORT == port_t'(HOST_PORT)) ? QUOTA_HOST :
+      (PORT == port_t'(XGMII_PORT)) ? QUOTA_IL0 : (PORT == port_t'(XGMII_PORT + 1)) ? QUOTA_IL1 :
+      QUOTA_NONE;
+  localparam bit Local = Source != QUOTA_NONE;
   localparam int FifoCountW = $clog2(FIFO_DEPTH + 1);
   localparam int NarrowDepth = 2;  // FIFO words used at 1 Gb/s
 
@@ -345,7 +348,7 @@ module rsp_bufmgr_wr
   assign end_ncells = ncells;
   assign end_len = live_len;
   assign end_err = live_err;
-  assign end_local = Local && !frame_gen;
+  assign end_source = frame_gen ? QUOTA_NONE : Source;
 
   // TRUNCATION REPORT
   always_ff @(posedge clk) begin

@@ -474,6 +474,14 @@ package rsp_pkg;
     logic drop_quota;
   } buf_evt_t;
 
+  // Local source whose quota a frame's cells count against
+  typedef enum logic [1:0] {
+    QUOTA_NONE,
+    QUOTA_HOST,
+    QUOTA_IL0,  // port 4
+    QUOTA_IL1   // port 5
+  } quota_src_e;
+
   typedef struct packed {
     logic drop_full;
     logic drop_flush;

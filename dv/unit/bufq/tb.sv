@@ -931,8 +931,9 @@ module tb;
     end
     check(count == NUM_CELLS && dup == 0, $sformatf(
           "%s: %0d cells returned, %0d twice", name, count, dup));
-    check(u_buf.local_cells == 0, $sformatf(
-          "%s: %0d local cells still counted", name, u_buf.local_cells));
+    check(u_buf.host_cells == 0 && u_buf.il0_cells == 0 && u_buf.il1_cells == 0, $sformatf(
+          "%s: %0d, %0d and %0d cells still counted against the quotas", name, u_buf.host_cells,
+          u_buf.il0_cells, u_buf.il1_cells));
     check(int'(u_que.free_count) + int'(u_que.alloc_valid) == QUEUE_ENTRIES && u_que.nonempty == '0,
           $sformatf(
           "%s: queue pool holds %0d free entries",
@@ -1119,6 +1120,8 @@ module tb;
     set_gap(0, 0);
     long_pct              = 50;
     glb.host_quota       = 12'd200;
+    glb.il0_quota        = 12'd200;
+    glb.il1_quota        = 12'd200;
     glb.gen_reserve       = 8'd100;
     gen_pct               = 30;
     buf_quota             = 0;
@@ -1132,8 +1135,10 @@ module tb;
     repeat (20000) @(negedge clk);
     check(buf_quota > 0, $sformatf("quota: %0d local frames refused", buf_quota));
     check(!host_room, "quota: host room shown with the quota used up");
-    check(u_buf.local_cells <= 200 + 3 * 13, $sformatf(
-          "quota: %0d local cells held", u_buf.local_cells));
+    check(u_buf.host_cells <= 200 + 13 && u_buf.il0_cells <= 200 + 13 &&
+          u_buf.il1_cells <= 200 + 13, $sformatf(
+          "quota: %0d, %0d and %0d cells held", u_buf.host_cells, u_buf.il0_cells,
+          u_buf.il1_cells));
     for (int p = 0; p < NUM_RING; p++) traffic_on[p] = 1;
     repeat (120000) @(negedge clk);
     check(buf_nocell > 0, $sformatf("reserve: %0d frames refused at the reserve", buf_nocell));
@@ -1393,6 +1398,7 @@ module tb;
     if (only == "" || only == "reset") phase_reset();
     if (only == "" || only == "fast") phase_fast();
     if (only == "" || only == "fast_egress") phase_fast_egress();
+    if (only == "" || only == "quota_source") phase_quota_source();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
