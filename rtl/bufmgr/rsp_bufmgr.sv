@@ -34,30 +34,28 @@ module rsp_bufmgr
   localparam tx_level_t BindLevel = 3;
 
   // At 10 Gb/s port 4 binds on the words in its frame FIFO and its MAC. The
-  // 168 words last 430 cycles on the wire, longer than a maximum-size frame
-  // takes to read under full GMII load, so back-to-back frames keep line rate.
-  // Such a frame does not fit behind 168 words, and its last reads wait for
-  // room as the frame ahead leaves.
+  // level is high because a long frame queued behind short ones must be read
+  // while they leave. Its last reads then wait for room in the FIFO.
   localparam int FrameDepth = 256;
   localparam int LevelW = $clog2(FrameDepth + 1);
-  localparam int XgBindLevel = 168;
+  localparam int XgBindLevel = 184;
 
   // FLAT PORTS
   logic       [NUM_PORTS-1:0]              wr_valid;
   logic       [NUM_PORTS-1:0]              wr_ready;
-  word_t                                   wr_word        [NUM_PORTS];
+  word_t                                   wr_word                              [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              admit_valid;
-  handle_t                                 admit_handle   [NUM_PORTS];
+  handle_t                                 admit_handle                         [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              admit_admitted;
   logic       [NUM_PORTS-1:0]              trunc_valid;
   logic       [NUM_PORTS-1:0]              truncated;
   logic       [NUM_PORTS-1:0]              deq_valid;
   logic       [NUM_PORTS-1:0]              deq_ready;
-  enq_t                                    deq_entry      [NUM_PORTS];
+  enq_t                                    deq_entry                            [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              rd_valid;
   logic       [NUM_PORTS-1:0]              rd_ready;
-  word_t                                   rd_word        [NUM_PORTS];
-  action_t                                 rd_act         [NUM_PORTS];
+  word_t                                   rd_word                              [NUM_PORTS];
+  action_t                                 rd_act                               [NUM_PORTS];
 
   // WRITERS
   logic       [NUM_PORTS-1:0]              alloc_req;
@@ -66,49 +64,49 @@ module rsp_bufmgr
   logic       [NUM_PORTS-1:0]              cell_take;
   logic       [NUM_PORTS-1:0]              wl_req;
   logic       [NUM_PORTS-1:0]              wl_gnt;
-  cell_t                                   wl_addr        [NUM_PORTS];
-  cell_t                                   wl_data        [NUM_PORTS];
+  cell_t                                   wl_addr                              [NUM_PORTS];
+  cell_t                                   wl_data                              [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              wb_req;
   logic       [NUM_PORTS-1:0]              wb_pair;
   logic       [NUM_PORTS-1:0]              wb_gnt;
-  buf_addr_t                               wb_addr        [NUM_PORTS];
+  buf_addr_t                               wb_addr                              [NUM_PORTS];
   logic       [NUM_PORTS-1:0][ WORD_W-1:0] wb_data0;
   logic       [NUM_PORTS-1:0][ WORD_W-1:0] wb_data1;
   logic       [NUM_PORTS-1:0]              live_active;
-  handle_t                                 live_handle    [NUM_PORTS];
+  handle_t                                 live_handle                          [NUM_PORTS];
   logic       [NUM_PORTS-1:0][  POS_W-1:0] live_pos;
   logic       [NUM_PORTS-1:0]              live_ended;
-  flen_t                                   live_len       [NUM_PORTS];
+  flen_t                                   live_len                             [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              live_err;
   logic       [NUM_PORTS-1:0]              end_req;
   logic       [NUM_PORTS-1:0]              end_gnt;
-  handle_t                                 end_handle     [NUM_PORTS];
-  cell_t                                   end_tail       [NUM_PORTS];
+  handle_t                                 end_handle                           [NUM_PORTS];
+  cell_t                                   end_tail                             [NUM_PORTS];
   logic       [NUM_PORTS-1:0][NCELL_W-1:0] end_ncells;
-  flen_t                                   end_len        [NUM_PORTS];
+  flen_t                                   end_len                              [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              end_err;
-  quota_src_e                              end_source     [NUM_PORTS];
+  quota_src_e                              end_source                           [NUM_PORTS];
 
   // READERS
   logic       [NUM_PORTS-1:0]              st_req;
   logic       [NUM_PORTS-1:0]              st_gnt;
-  handle_t                                 st_handle      [NUM_PORTS];
+  handle_t                                 st_handle                            [NUM_PORTS];
   logic                                    st_end;
   flen_t                                   st_len;
   logic                                    st_err;
   logic       [NUM_PORTS-1:0]              rl_req;
   logic       [NUM_PORTS-1:0]              rl_gnt;
-  cell_t                                   rl_addr        [NUM_PORTS];
+  cell_t                                   rl_addr                              [NUM_PORTS];
   cell_t                                   link_rdata;
   logic       [NUM_PORTS-1:0]              rb_req;
   logic       [NUM_PORTS-1:0]              rb_pair;
   logic       [NUM_PORTS-1:0]              rb_gnt;
-  buf_addr_t                               rb_addr        [NUM_PORTS];
+  buf_addr_t                               rb_addr                              [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              done_req;
   logic       [NUM_PORTS-1:0]              done_gnt;
-  handle_t                                 done_handle    [NUM_PORTS];
+  handle_t                                 done_handle                          [NUM_PORTS];
   logic       [NUM_PORTS-1:0]              bind_ok;
-  logic       [   LevelW-1:0]              frame_level    [NUM_PORTS];
+  logic       [   LevelW-1:0]              frame_level                          [NUM_PORTS];
 
   // SHARED STATE
   logic                                    free_init_done;
@@ -135,6 +133,7 @@ module rsp_bufmgr
   logic                                    owner_write;
   port_mask_t                              owner_mask;
   logic       [NUM_PORTS-1:0]              wide;
+  logic                                    fast;  // port 4 on XGMII, registered
   logic                                    req_en;
   logic                                    req_we;
   logic                                    req_pair;
@@ -169,8 +168,7 @@ module rsp_bufmgr
   end
   logic unused_taps;
   assign unused_taps = ^{cell_take[3:0], copy_overflow, glb.forget_time, glb.ring_limit,
-                         glb.local_limit, glb.hold_time,
-                         glb.xgmii_attach};
+                         glb.local_limit, glb.hold_time};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ADMISSION STATE
@@ -216,11 +214,23 @@ module rsp_bufmgr
       for (int p = 0; p < NUM_GMII; p++) begin
         bind_ok[p] <= tx_level[p] <= BindLevel;
       end
-      if (glb.xgmii_attach) begin
+      if (fast) begin
         bind_ok[XGMII_PORT] <= (LevelW + 1)'(frame_level[XGMII_PORT]) +
             (LevelW + 1)'(tx_level[XGMII_PORT]) <= (LevelW + 1)'(XgBindLevel);
       end
       bind_ok[HOST_PORT] <= 1'b1;
+    end
+  end
+
+  // ATTACHMENT
+  // The attachment is registered here, so that no path runs from the register
+  // bank through the slot round to the outputs. It changes only while port 4
+  // is idle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fast <= 1'b0;
+    end else begin
+      fast <= glb.xgmii_attach;
     end
   end
 
@@ -229,7 +239,7 @@ module rsp_bufmgr
   always_comb begin
     wide = '0;
     wide[HOST_PORT] = 1'b1;
-    wide[XGMII_PORT] = glb.xgmii_attach;
+    wide[XGMII_PORT] = fast;
   end
 
   // WRITERS
@@ -421,7 +431,7 @@ module rsp_bufmgr
     end else if (slot < SlotW'(2 * NUM_GMII + 2)) begin
       owner_mask[HOST_PORT] = 1'b1;
     end else begin
-      owner_mask[XGMII_PORT] = glb.xgmii_attach;
+      owner_mask[XGMII_PORT] = fast;
     end
   end
 
@@ -431,9 +441,6 @@ module rsp_bufmgr
   // because its classifier cannot be held for long while the frame FIFO of its
   // reader can wait.
   logic patch_gnt;
-  logic fast;
-
-  assign fast = glb.xgmii_attach;
 
   always_comb begin
     wb_gnt = '0;
