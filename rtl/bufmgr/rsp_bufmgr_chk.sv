@@ -32,6 +32,9 @@ module rsp_bufmgr_chk
     input logic       [NUM_PORTS-1:0] wb_gnt,
     input logic       [NUM_PORTS-1:0] rb_gnt,
     input logic                       patch_gnt,
+    input logic                       req_en,
+    input logic                       req_pair,
+    input logic       [          1:0] half_en,
     input buf_addr_t                  wb_addr      [NUM_PORTS],
     input buf_addr_t                  rb_addr      [NUM_PORTS],
     input logic       [NUM_PORTS-1:0] alloc_gnt,
@@ -188,6 +191,19 @@ module rsp_bufmgr_chk
   assert property ($onehot0({wb_gnt, rb_gnt, patch_gnt}))
   else $error("two buffer accesses in one cycle");
 
+  // HALF ENABLES
+  a_half_single :
+  assert property (req_en && !req_pair |-> $onehot(half_en))
+  else $error("a single word enabled %b halves", half_en);
+
+  a_half_pair :
+  assert property (req_en && req_pair |-> half_en == 2'b11)
+  else $error("a pair enabled halves %b", half_en);
+
+  a_half_idle :
+  assert property (!req_en |-> half_en == 2'b00)
+  else $error("a half enabled without a grant");
+
   // CELLS
   a_free_count :
   assert property (free_count <= (CELL_W + 1)'(NUM_CELLS))
@@ -316,6 +332,9 @@ bind rsp_bufmgr rsp_bufmgr_chk u_chk (
     .wb_gnt        (wb_gnt),
     .rb_gnt        (rb_gnt),
     .patch_gnt     (patch_gnt),
+    .req_en        (req_en),
+    .req_pair      (req_pair),
+    .half_en       (u_ram.half_en),
     .wb_addr       (wb_addr),
     .rb_addr       (rb_addr),
     .alloc_gnt     (alloc_gnt),
