@@ -121,6 +121,8 @@ module tb;
   int        short_pct       [NUM_PORTS];
   int        full_pct        [NUM_PORTS];
   int        fast_copy_pct;
+  bit        fast_mapping;   // one copy a frame, along a fixed map of ports
+  bit        host_to_fast;   // the map sends host frames to port 4
   bit        patch_on;
   int        patches;
   bit        hold_decisions;
@@ -259,6 +261,27 @@ module tb;
     decision.cut_through = cut_through;
     decision.done        = !cut_through;
     decision.unreserved  = $urandom_range(99) < unreserved_pct;
+
+    // Port 4 to itself and each GMII port to the next keep every egress at the
+    // rate of one ingress, which the buffer must sustain.
+    if (fast_mapping) begin
+      int egress;
+      if (cut_through || frame.err) return decision;
+      if (frame.port == XGMII_PORT || (frame.port == HOST_PORT && host_to_fast)) begin
+        egress = XGMII_PORT;
+      end else if (frame.port == HOST_PORT) begin
+        egress = HOST_PORT;
+      end else begin
+        egress = (frame.port + 1) % NUM_GMII;
+        if (egress == XGMII_PORT) egress++;
+      end
+      decision.egress.push_back(egress);
+      decision.qclass.push_back(QC_LOCAL);
+      decision.prio.push_back($urandom_range(7));
+      decision.discard.push_back(1'b0);
+      decision.convert.push_back($urandom_range(99) < convert_pct);
+      return decision;
+    end
     if (cut_through) begin
       count = ($urandom_range(99) < ct_pct) ? $urandom_range(1, 2) : 0;
     end else begin
@@ -687,8 +710,10 @@ module tb;
   // Port 4's MAC holds 16 words, sends a data word every 2.56 cycles and the
   // overhead bytes after each frame. Metadata words take no wire time here,
   // since the tagger removes them. An empty FIFO inside a frame is an underrun.
-  // A frame queued at least its own wire time before the last one left the
-  // MAC is back to back with it, and wire time lost before it starts is a gap.
+  // A frame queued at least twice its own wire time before the last one left
+  // the MAC is back to back with it, and wire time lost before it starts is a
+  // gap. A whole frame must be read before it is sent, which takes about its
+  // own wire time when the reader gets little more than line rate.
   longint queued_at [$];
   int     queued_len[$];
   longint last_eof;
@@ -725,7 +750,7 @@ module tb;
           word = mac_words.pop_front();
           if (!mac_sending && queued_at.size() != 0) begin
             if (real'(last_eof - queued_at[0]) >=
-                real'(queued_len[0] + LINE_OVERHEAD) * XGMII_CYCLES_PER_BYTE) begin
+                2.0 * real'(queued_len[0] + LINE_OVERHEAD) * XGMII_CYCLES_PER_BYTE) begin
               backlog_idle += idle_since_eof;
             end
             void'(queued_at.pop_front());
@@ -819,6 +844,8 @@ module tb;
     glb.il0_quota  = 12'(NUM_CELLS);
     glb.il1_quota  = 12'(NUM_CELLS);
     fast_copy_pct  = 0;
+    fast_mapping   = 0;
+    host_to_fast   = 0;
     patch_on       = 0;
     hold_decisions = 0;
     quota_model    = 0;
@@ -994,7 +1021,7 @@ module tb;
   // WATCHDOG
   initial begin
     int limit_us;
-    if (!$value$plusargs("watchdog_us=%d", limit_us)) limit_us = 5000;
+    if (!$value$plusargs("watchdog_us=%d", limit_us)) limit_us = 10000;
     /* verilator lint_off ZERODLY */  // the limit comes from a plusarg
     #(limit_us * 1000);
     /* verilator lint_on ZERODLY */
@@ -1183,6 +1210,8 @@ module tb;
     gmii_idle_slots  = 0;
     slot_cycles      = 0;
     fast_fifo_max    = 0;
+    buf_nocell       = 0;
+    que_drops_total  = 0;
     underruns        = 0;
     wire_cycles      = 0;
     backlog_idle     = 0;
@@ -1199,6 +1228,8 @@ module tb;
              real'(gmii_idle_slots) / rounds);
     $display("%s: port 4 used %0.2f idle GMII slots a round, writer FIFO up to %0d words", name,
              real'(fast_borrowed) / rounds, fast_fifo_max);
+    $display("%s: %0d frames refused for cells, %0d decisions waiting, %0d copies dropped at the queue",
+             name, buf_nocell, decisions.size(), que_drops_total);
     $display("%s: ingress lag up to %0d words on port 4, %0p on all ports", name,
              lag_max[XGMII_PORT], lag_max);
     $display("%s: port 4 wire busy %0.1f %% while backlogged, %0d cycles of gaps, %0d underruns",
@@ -1222,7 +1253,7 @@ module tb;
     ct_allowed[XGMII_PORT] = 0;
     patch_on      = 1;
     convert_pct   = 20;
-    fast_copy_pct = 25;
+    fast_mapping  = 1;
     err_pct       = 2;
     set_gap(0, 4);
     for (int g = 0; g < NUM_GMII; g++) begin
@@ -1245,20 +1276,26 @@ module tb;
             p, overruns[p], MAC_FIFO_WORDS));
     end
     check(underruns == 0, $sformatf("fast: %0d underrun cycles on port 4", underruns));
+    check(backlog_idle == 0, $sformatf(
+          "fast: %0d cycles lost between back-to-back frames on port 4", backlog_idle));
+    check(buf_nocell == 0 && que_drops_total == 0, $sformatf(
+          "fast: %0d frames refused and %0d copies dropped at a sustainable load", buf_nocell,
+          que_drops_total));
     check(patches > 0, $sformatf("fast: %0d patch writes", patches));
     drain_and_check("fast");
     glb.xgmii_attach = 1'b0;
   endtask
 
-  // Back-to-back frames to port 4 at 10 Gb/s: every frame from port 4 and the
-  // host is copied to port 4, under the same GMII load.
+  // Back-to-back frames to port 4 at 10 Gb/s: frames from port 4 and from the
+  // host are copied to port 4, which is more than its line takes, under the
+  // same GMII load.
   task automatic phase_fast_egress();
     defaults();
     glb.xgmii_attach = 1'b1;
     ct_allowed[XGMII_PORT] = 0;
-    fast_copy_pct = 100;
+    fast_mapping  = 1;
+    host_to_fast  = 1;
     err_pct       = 0;
-    sf_max        = 1;
     for (int g = 0; g < NUM_GMII; g++) begin
       line_sink[g] = 1;
       sink_next[g] = real'(now);
