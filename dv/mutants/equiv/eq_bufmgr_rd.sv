@@ -8,6 +8,7 @@ module eq_bufmgr_rd
 ) (
     input logic clk,
     input logic rst_n,
+    input logic wide,
 
     // DEQUEUE
     input  logic bind_ok,
@@ -45,9 +46,11 @@ module eq_bufmgr_rd
 
     // BUFFER READ
     output logic                   buf_req,
+    output logic                   buf_pair,
     input  logic                   buf_gnt,
     output buf_addr_t              buf_addr,
-    input  logic      [WORD_W-1:0] buf_rdata,
+    input  logic      [WORD_W-1:0] buf_rdata0,
+    input  logic      [WORD_W-1:0] buf_rdata1,
 
     // COPY DONE
     output logic    done_req,
@@ -81,6 +84,8 @@ module eq_bufmgr_rd
   ) u_rd (
       .clk        (clk),
       .rst_n      (reset_n),
+      .wide       (wide),
+      .frame_level(),
       .bind_ok    (bind_ok),
       .deq_valid  (deq_valid),
       .deq_ready  (deq_ready),
@@ -106,9 +111,11 @@ module eq_bufmgr_rd
       .link_addr  (link_addr),
       .link_rdata (link_rdata),
       .buf_req    (buf_req),
+      .buf_pair   (buf_pair),
       .buf_gnt    (buf_gnt),
       .buf_addr   (buf_addr),
-      .buf_rdata  (buf_rdata),
+      .buf_rdata0 (buf_rdata0),
+      .buf_rdata1 (buf_rdata1),
       .done_req   (done_req),
       .done_gnt   (done_gnt),
       .done_handle(done_handle)

@@ -24,6 +24,9 @@ PROOFS = {
     "50": ("eq_bufmgr_rd", [
         "rtl/common/rsp_pkg.sv",
         "rtl/common/rsp_sync_fifo.sv",
+        "rtl/common/rsp_ram_1r1w.sv",
+        "rtl/bufmgr/rsp_bufmgr_fifo.sv",
+        "rtl/bufmgr/rsp_bufmgr_frame_fifo.sv",
         "rtl/bufmgr/rsp_bufmgr_rd.sv",
         "dv/mutants/equiv/eq_bufmgr_rd.sv",
     ]),
