@@ -254,7 +254,7 @@ The unit testbench in ``dv/unit/bufq`` drives ``rsp_bufmgr`` together with ``rsp
 
 In the fast phases every source keeps the schedule of its line and hands words on in groups of four, as its MAC delivers them. A source that falls more than 16 words behind its line (the depth of a MAC's receive FIFO) counts an overrun. The GMII egress ports take a word every 8 byte times and leave 24 byte times after each frame. Port 4's egress is a model of the 10 Gb/s MAC, with a 16-word FIFO that drives ``tx_level[4]``, a word every 2.56 cycles and 24 byte times after each frame. These phases check that no source overruns, that the model never underruns, that nothing is refused or dropped in the fast phase, and that no wire time is lost before a frame that was queued for port 4 at least twice its own wire time before the frame ahead of it ended. A whole frame must be read before it is sent, which can take about its own wire time when the reader gets little more than line rate, so a frame queued later can follow with a gap.
 
-The testbench runs in the simulator and in Verilator (``--binary --timing --timescale 1ns/1ps --assert``). ``+seed=N`` (default 1) seeds every process, ``+phase=NAME`` runs one phase after the init, and ``+watchdog_us=N`` (default 10,000) bounds the run. It prints ``N passed, M failed`` and exits non-zero on any failure. Seeds 1 to 6 pass in the simulator, a run takes about 50 s.
+The testbench runs in the simulator and in Verilator (``--binary --timing --timescale 1ns/1ps --assert``). ``+seed=N`` (default 1) seeds every process, ``+phase=NAME`` runs one phase after the init, and ``+watchdog_us=N`` (default 10,000) bounds the run. It prints ``N passed, M failed`` and exits non-zero on any failure. Seeds 1 to 6 pass in the simulator (``make test-only ONLY=unit_bufq`` runs seed 1), a run takes about 50 s, and ``make test-unit-verilator ONLY=unit_bufq`` passes in Verilator.
 
 The chase phase fails when a truncated end is published after the last stored word: copies stay unsent and cells are not returned.
 
