@@ -61,6 +61,23 @@ PARTS = {
         "rtl/common/rsp_event_counter.sv", "rtl/common/rsp_sync_toggle.sv",
         "rtl/common/rsp_sync_level.sv", "rtl/common/rsp_ram_1r1w.sv", "rtl/common/rsp_ram_sp.sv"]),
     "top": (1, "host_ring_host", ["rtl/top/rsp_top.sv", "rtl/top/rsp_ptp_fork.sv"]),
+    "xmac": (6, "unit_xmac", [
+        "rtl/xmac/rsp_xmac.sv", "rtl/xmac/rsp_xmac_rx.sv", "rtl/xmac/rsp_xmac_tx.sv",
+        "rtl/xmac/rsp_xmac_crc.sv", "rtl/xmac/rsp_xmac_fault.sv"]),
+    "xg_csr": (1, "unit_csr", ["rtl/csr/rsp_csr_xg.sv"]),
+    "attach_mux": (1, "xg_attach", ["rtl/top/rsp_attach_mux.sv"]),
+}
+
+# Parts drawn only from the lines that changed since a release, with an optional word that
+# every drawn line must hold: (share, test, files, release, word).
+CHANGED = {
+    "bufmgr_rows": (4, "unit_bufq", [
+        "rtl/bufmgr/rsp_bufmgr.sv", "rtl/bufmgr/rsp_bufmgr_arb.sv", "rtl/bufmgr/rsp_bufmgr_ram.sv",
+        "rtl/bufmgr/rsp_bufmgr_rd.sv", "rtl/bufmgr/rsp_bufmgr_wr.sv"], "v1.0", None),
+    "quota": (2, "unit_bufq", [
+        "rtl/bufmgr/rsp_bufmgr.sv", "rtl/bufmgr/rsp_bufmgr_acct.sv", "rtl/bufmgr/rsp_bufmgr_wr.sv"],
+        "v1.0", "quota"),
+    "quota_csr": (1, "unit_csr", ["rtl/csr/rsp_csr_apb.sv"], "v1.0", "quota"),
 }
 
 OPERATORS = [
@@ -97,7 +114,18 @@ def random_source(path):
     path.write_bytes(stream)
 
 
-def candidates(unit, files=None):
+def changed_lines(rel, release):
+    """Line numbers of rel that differ from the release, by git's diff hunks."""
+    diff = subprocess.run(["git", "diff", "-U0", release, "--", rel], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(unit, files=None, release=None, word=None):
     lines = []
     sources = [ROOT / name for name in files] if files else sorted(
         (ROOT / "rtl" / unit).glob("*.sv"))
@@ -105,8 +133,13 @@ def candidates(unit, files=None):
         if source.name.endswith("_chk.sv"):
             continue
         rel = source.relative_to(ROOT)
+        keep = changed_lines(str(rel), release) if release else None
         for number, text in enumerate(source.read_text().splitlines(), 1):
             if SKIP.match(text) or not text.strip():
+                continue
+            if keep is not None and number not in keep:
+                continue
+            if word and word not in text:
                 continue
             if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
                 kind = "control" if CONTROL.search(text) else "data"
@@ -144,12 +177,14 @@ def main():
     random_source(source)
 
     rows = list(existing)
-    draws = [(unit, share, test, None) for unit, (share, test) in SHARES.items()]
-    draws += [(unit, share, test, files) for unit, (share, test, files) in PARTS.items()]
-    for unit, share, test, files in draws:
+    draws = [(unit, share, test, None, None, None) for unit, (share, test) in SHARES.items()]
+    draws += [(unit, share, test, files, None, None)
+              for unit, (share, test, files) in PARTS.items()]
+    draws += [(unit, *spec) for unit, spec in CHANGED.items()]
+    for unit, share, test, files, release, word in draws:
         if unit in drawn_units:
             continue
-        pool = candidates(unit, files)
+        pool = candidates(unit, files, release, word)
         if not pool:
             print(f"draw_mutants: no RTL for {unit} yet, not drawn")
             continue
