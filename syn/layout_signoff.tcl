@@ -1,13 +1,19 @@
 # Worst setup and hold slack per corner and clock, and the counts that sign-off
 # reads, in one report beside the flow's own.
 
+# The search gives one path per path group, and the crossings into a clock form a
+# group of their own beside that clock's, so the worst of all groups is taken.
 proc worst_slack {corner clock delay} {
   set paths [find_timing_paths -path_delay $delay -corner $corner -to [get_clocks $clock] \
     -group_path_count 1 -endpoint_path_count 1]
   if {[llength $paths] == 0} {
     return none
   }
-  return [format %.1f [get_property [lindex $paths 0] slack]]
+  set worst [get_property [lindex $paths 0] slack]
+  foreach path $paths {
+    set worst [expr {min($worst, [get_property $path slack])}]
+  }
+  return [format %.1f $worst]
 }
 
 set handle [open $::env(REPORTS_DIR)/6_signoff.rpt w]
