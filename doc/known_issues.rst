@@ -16,15 +16,11 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - 400 MHz core clock at the slow corner, layout of the whole top beside the unit sign-off
-     - Layout is signed off unit by unit, and all 18 unit module types of ``rsp_top`` pass ``make pnr`` (every net routed, no router violation, no negative setup or hold slack at WC and BC). The buffer unit (``rsp_bufmgr``) failed its two earlier attempts on hold at BC (-14.1 ps and -21.7 ps), on the paths from its bank address registers into the address pins of its ``fakeram7_2048x39`` macros, because the hold repair before routing timed their wires on global-route estimates that gave them 16 to 48 ps more delay than extraction. A hold repair on extracted wires after detailed routing (a hook of the tools folder) now passes it with +14.6 ps of hold at BC and +7.6 ps of setup at WC; it changed no other unit. The whole top is not signed off. Its fourth attempt (``make pnr-top`` on this tree, 593,139 cells, 151 macros) met setup and hold on every clock at both corners (core clock +360.3 ps setup at WC, +16.0 ps hold at BC) with every net routed, but detailed routing left 14 via spacing violations on V4 against the via obstruction of the register file pin access step, at two register files of the buffer's accounting RAMs. The layout now deletes those obstructions after the hold repair and checks the whole routed layout with the router's ``drt::check_drc`` into the route DRC report. The fifth attempt (``make pnr-top NUM_CORES=3``) gave a routed netlist and final DEF byte for byte equal to the fourth's, the same slack figures and a route DRC report with no violation, but ``make pnr-top`` still fails, because the layout check also reads the router's own count after its last pass in the route log, which is 14 and is taken while the obstructions are in place. All 18 units passed ``make pnr`` again with the new check, with unchanged figures and routed netlists. The third attempt had routed cleanly and missed hold at BC by 0.9 ps, and the first two ended with 4,329 and 8,087 router violations at the register file pins.
    * - equivalence of the whole-top netlists with the RTL
      - ``make equiv`` proves all 18 routed unit netlists of this tree's layouts equal to their RTL (exit 0), the buffer unit's with the hold cells of the repair after routing. The MAC is proved in replace mode, since the checker counts reset cycles on one clock only and the MAC has three: after four rounds of all clocks every power-up state of the netlist acts as one of the RTL, and nothing is compared during those rounds. The whole-top check of synthesis's netlist gave no answer in two earlier runs (90 minutes on one thread and 65 minutes on four, exit 2), and the routed whole top was not checked.
 
 Failing tests
 -------------
-
-``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none.
 
 The tests of the 10 Gb/s interlink fail on this tree, because the XGMII MAC, its attachment to port 4 and the XG registers are not yet on it. ``apb_regs`` fails for the same reason on ``IL0_QUOTA``, ``IL1_QUOTA`` and the XG block, which get ``pslverr``. We also ran them with ``make test-only`` on a merge of this tree with the branches that carry that RTL, which is not a tree of the project. There ``apb_regs``, ``xg_attach``, ``xg_reset_rx``, ``xg_reset_tx``, ``xg_commit_midframe`` and ``redbox_smoke_xg`` passed, and these failed:
 
@@ -94,8 +90,12 @@ Weaknesses
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
-   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -122 ps on them (``gmii_tx_rst_n[3]`` in ``make synth`` of this tree). Its worst core path is -32.8 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
-     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, with +360.3 ps on the core clock at WC in its latest attempt, and the peer delay unit alone met it with +342.4 ps.
+   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -127 ps on them (``xgmii_rx_rst_n`` in ``make synth`` of this tree). Its worst core path is -43.2 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
+     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the peer delay unit alone met it with +342.4 ps.
+   * - The whole top meets the core clock at WC by +28.1 ps (``make pnr-top``), on the path from ``paddr[3]`` into the register block's read data register, of which nine hold buffers at the input take 281 ps. The buffer unit laid out alone meets it by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output.
+     - The hold buffers come from the minimum input delay of 100 ps, which is counted from the clock source while the registers see 406 to 695 ps of clock tree latency. The buffer's through path has 20 % of the period inside the unit by the unit SDC, and in the whole top it met setup with the rest of the core clock's paths. Forwarding, with RTL unchanged since release 1.0, went from +154.5 ps to +40.0 ps between two syntheses, so figures of this size can move by about 100 ps.
+   * - Up to release 1.0 the sign-off report took the first path group of each clock, which for the core clock of the MAC and of the whole top was the group of the crossings into it. The core clock setup figures of those two in release 1.0 (+561.8 ps and +360.3 ps at WC) are therefore likely too high.
+     - The report now takes the worst of all groups. On this tree the change moved the core clock figure of the MAC from +725.5 ps to +220.0 ps, of the 10 Gb/s MAC from +652.8 ps to +287.5 ps and of the whole top from +386.9 ps to +28.1 ps, and no check result.
    * - The fast-corner Liberty of the XOR and XNOR cells has an unconditional arc group that the slow-corner Liberty lacks, and layout timing drops it at BC.
      - Synthesis leaves these cells out, so no netlist of the flow holds them. The conditional arcs of both corners time them at BC. On 13 units leaving them out cost 0.11 % of area (Synthesis, section XOR and XNOR cells).
    * - A unit laid out alone sees its neighbours only through the port delays of the unit SDC (40 % of the period at most, 4 % at least), so paths between units are timed in the whole-top layout alone.

@@ -2,7 +2,8 @@ Synthesis
 =========
 
 We synthesize the whole of ``rsp_top`` at the slow corner of ASAP7 (RVT cells, SS
-libraries) against a 2,500 ps core clock and 8,000 ps GMII clocks. Units are kept as
+libraries) against a 2,500 ps core clock, 8,000 ps GMII clocks and 6,400 ps XGMII
+clocks. Units are kept as
 modules with optimisation across their borders, so that area and paths can be read
 by unit while the logic is built as for a flat design. The netlist is written flat.
 ``make synth`` runs it, and the synthesis script is kept in the ``tools`` folder.
@@ -127,6 +128,21 @@ Constraints
      - ``gmii_tx_clk_p``
      - 3,000
      - 500
+   * - ``xgmii_rxd``, ``xgmii_rxc``, ``xgmii_rx_rst_n``
+     - ``xgmii_rx_clk``
+     - 2,400
+     - 400
+   * - ``xgmii_txd``, ``xgmii_txc``
+     - ``xgmii_tx_clk``
+     - 2,400
+     - -400
+   * - ``xgmii_tx_rst_n``
+     - ``xgmii_tx_clk``
+     - 2,400
+     - 400
+
+The XGMII pins are given the same share of their 6,400 ps period as the GMII pins
+of their 8,000 ps.
 
 The GMII byte buses are packed ``[port][bit]`` in the RTL and become one vector per
 signal in the netlist (``gmii_rxd[47:0]``), so the constraints name their bits by flat
@@ -140,10 +156,11 @@ it, and the 20 ps only cover the margin on clock-tree skew.
 The minimum output delay of the GMII transmit outputs asks for 500 ps of hold at the
 PHY, which is margin beyond the 0 ns hold of the GMII specification. These outputs
 leave registers directly, so layout has to add up to about 460 ps of delay on them.
+The XGMII transmit outputs ask for 400 ps of hold in the same way.
 
-The thirteen clocks have no phase relation. Data crosses between a GMII domain and
+The fifteen clocks have no phase relation. Data crosses between a port domain and
 the core only through the gray-coded FIFO and the level and toggle synchronizers,
-and no logic joins two GMII clocks. Every path between the core clock and a port
+and no logic joins two port clocks. Every path between the core clock and a port
 clock, in either direction, has a maximum delay of 2,000 ps without clock latency,
 which is under one period of either clock, so the bits of a gray-coded pointer and
 the input of a synchronizer settle within one period of the receiving clock. The
@@ -156,7 +173,8 @@ Unit constraints
 
 Each unit is also synthesized and laid out as its own top, with the constraints of
 ``syn/rsp_unit.sdc``. The SDC creates a clock for every clock port that the unit has
-(``clk`` at 2,500 ps, ``gmii_rx_clk`` and ``gmii_tx_clk`` at 8,000 ps), with the
+(``clk`` at 2,500 ps, ``gmii_rx_clk`` and ``gmii_tx_clk`` at 8,000 ps,
+``xgmii_rx_clk`` and ``xgmii_tx_clk`` at 6,400 ps), with the
 uncertainties and crossing limits of the top. Interface ports become one port per
 member (``in_i.valid``), so the SDC walks all ports instead of naming them.
 
@@ -167,8 +185,8 @@ member (``in_i.valid``), so the SDC walks all ports instead of naming them.
      - Clock
      - Maximum delay
      - Minimum delay
-   * - GMII pins of the MAC
-     - ``gmii_rx_clk``, ``gmii_tx_clk``
+   * - GMII pins of the MAC, XGMII pins of the 10 Gb/s MAC
+     - ``gmii_rx_clk``, ``gmii_tx_clk``, ``xgmii_rx_clk``, ``xgmii_tx_clk``
      - as in the top
      - as in the top
    * - every other input and output
@@ -185,7 +203,7 @@ inside the unit.
 Results
 -------
 
-``make synth`` of this tree, after the clock identity change and without XOR and XNOR cells, gave 442,396 cells (131,707 registers) and 232,771 um\ :sup:`2` with 151 macros. Its layout estimate misses the core clock by 122 ps on the reset port ``gmii_tx_rst_n[3]`` into its synchronizers (see below) and by 32.8 ps on the worst core path, in the peer delay calculation. The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 481,059 cells (142,831 registers) and 239,495 um\ :sup:`2` with 155 macros. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The layout estimate misses the core clock by 127 ps on the reset port ``xgmii_rx_rst_n`` into the first stages of the 10 Gb/s MAC's receive FIFO synchronizers (see below) and by 43.2 ps on the worst core path, in the peer delay calculation (``u_pdelay/u_calc/dt_low``). The worst XGMII path of the netlist before buffering is the receive CRC (-1,039 ps, -121 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +314,7 @@ Fan-out nets are left to layout buffering. The heaviest are these.
 Layout
 ------
 
-The top has about 445,000 cells, so we lay it out unit by unit. ``make pnr``
+The top has about 480,000 cells, so we lay it out unit by unit. ``make pnr``
 synthesizes every unit module that ``rsp_top`` instantiates as its own top (the
 list and parameters are in ``syn/units.txt``, one layout per module type), runs the
 stock OpenROAD flow scripts on ASAP7 with the settings of ``syn/layout.mk`` and the
@@ -308,6 +326,10 @@ specification's, on a violation found by the router's DRC check of the routed
 layout or an unrouted net, and on a missing report or report section. The tools
 that run each step are listed in the tools folder.
 
+``make pnr`` synthesizes a unit only when its netlist is missing from the build
+folder. After a change of the RTL, ``make synth-units`` must therefore run first for
+the units concerned, or the old netlist is laid out again.
+
 .. list-table::
    :header-rows: 1
 
@@ -316,7 +338,7 @@ that run each step are listed in the tools folder.
    * - corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), both timed for setup and hold
    * - core
-     - 45 % utilization of the synthesized cell and macro area, square
+     - 45 % utilization of the synthesized cell and macro area, square (20 % for the port 4 attachment, whose port buffers alone would fill the core)
    * - macros
      - placed by the flow's macro placer with a halo of 6 um at the sides and 3 um above and below
    * - pins
@@ -344,6 +366,17 @@ on. At the end of the flow ``syn/layout_signoff.tcl`` writes ``6_signoff.rpt``
 beside the flow's reports: the worst setup and hold slack of each clock at each
 corner, the cell and macro counts and areas, the utilization and the count of
 unrouted nets.
+
+The timer puts the paths that end at a clock under a crossing limit (the maximum
+delays of the Constraints section) in a path group of their own beside the clock's
+group, and gives the worst path of each group. The report takes the worst over all
+groups. Up to release 1.0 it took the first group. On the layouts of this tree that
+was the crossing group for the core clock of both MACs and of the whole top, whose
+setup slack at WC was therefore reported too high (+725.5 ps against +220.0 ps for
+the MAC, +652.8 ps against +287.5 ps for the 10 Gb/s MAC, +386.9 ps against +28.1 ps
+for the whole top). No other figure and no check result changed. The core clock
+figures of the MAC and the whole top in release 1.0 came from the same reading and
+are likely too high as well. Every figure below is from the corrected report.
 
 Register file pin access
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -433,8 +466,9 @@ still in place).
 Hold at the buffer's macro pins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` of the buffer unit alone (``make pnr UNITS=rsp_bufmgr``), without the
-hold repair after routing, failed hold at BC by 14.1 ps with +7.6 ps setup at WC, as in
+The measurements of this section were made on the buffer of release 1.0, whose
+rows were 64 bits wide. ``make pnr`` of the buffer unit alone (``make pnr
+UNITS=rsp_bufmgr``), without the hold repair after routing, failed hold at BC by 14.1 ps with +7.6 ps setup at WC, as in
 both earlier attempts. We timed its ten worst hold paths with the router's timer on the flow's stage
 databases: ``5_1_grt.odb`` with ``estimate_parasitics -global_routing``, the wires on
 which the last hold repair before routing worked, and ``6_final.odb`` with the
@@ -570,20 +604,26 @@ Every figure of the table below comes from ``make pnr``, and the last column fro
 ``make equiv``. Setup and hold slack are the worst of each clock at WC and at BC on
 extracted wires after detailed routing, with the uncertainties of the SDC. The area
 is that of the standard cells, with the clock tree and repair buffers and without
-fill and taps, plus that of the macros. All 18 units were laid out again on the RTL of
-this tree with the hold repair after routing (section above), and every routed netlist
-was checked again by ``make equiv``. The repair after routing changed the buffer unit
-alone: every other unit met its 5 ps margin on extracted wires and left it with
-nothing to do.
+fill and taps, plus that of the macros. The router column gives the markers of the
+route DRC report and, in parentheses, the router's own count after its last pass.
 
-The figures are those of a later ``make pnr`` of all 18 units, from the same
-synthesized netlists, with the route DRC check of the section Register file pin
-access. It gave every unit the figures and check results of the run before it, and
-every routed netlist (``6_final.v``) came out byte for byte equal to the one that
-``make equiv`` had proved, so the proofs were not run again. The check deleted 164
-register file obstructions over the 18 units (64 each in the buffer and the queue,
-16 each in forwarding and the host port, 4 in the CSR unit) and found no violation
-in any unit.
+All 20 unit module types were synthesized (``make synth-units``), laid out and
+checked on the RTL of this tree, which adds the 10 Gb/s MAC (``rsp_xmac``) and the
+port 4 attachment (``rsp_attach_mux``) to ``syn/units.txt`` and builds the shared
+buffer from 128-bit rows. The units whose own RTL is as in release 1.0 were laid out
+again too, because the global configuration type of the package changed. The
+sign-off reports of the two MACs were written again from their routed layouts with
+the corrected slack reading (section Layout), which left their routed netlists byte
+for byte as they were. One ``make equiv`` of all 20 units on the final RTL then
+proved every routed netlist.
+
+The route DRC check deleted 172 register file obstructions over the 20 units (72 in
+the buffer, 64 in the queue, 16 each in forwarding and the host port, 4 in the CSR
+unit) and found no violation in any unit. The hold repair after routing changed two
+units. In the buffer it added 323 hold cells and resized 177 cells, and the worst
+hold slack at BC went from +3.1 ps to +16.1 ps. In the queue it added 9 hold cells
+and resized 20, from +4.1 ps to +16.8 ps. Every other unit met the 5 ps margin on
+extracted wires and was left as it was.
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +647,7 @@ in any unit.
      - 1.1
      - +330.8 / +395.3
      - +109.7 / +40.2
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_stepconv`` (step converter)
@@ -618,7 +658,7 @@ in any unit.
      - 56.9
      - +272.7 / +363.3
      - +63.3 / +18.8
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_timebase`` (time base)
@@ -629,7 +669,7 @@ in any unit.
      - 53.2
      - +224.3 / +854.4
      - +34.1 / +19.2
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_tagger`` (tagger)
@@ -640,18 +680,18 @@ in any unit.
      - 54.6
      - +247.4 / +351.2
      - +47.4 / +19.6
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_tc`` (transparent clock)
      - ``clk``
-     - 5,466
+     - 5,388
      - 0
-     - 687 + 0
-     - 52.9
-     - +239.1 / +346.0
-     - +31.3 / +19.8
-     - 0
+     - 683 + 0
+     - 52.6
+     - +250.4 / +350.5
+     - +28.9 / +17.8
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_classifier`` (classifier)
@@ -662,7 +702,7 @@ in any unit.
      - 56.7
      - +347.7 / +402.0
      - +31.6 / +19.2
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_bmc`` (best master)
@@ -673,7 +713,7 @@ in any unit.
      - 55.7
      - +272.6 / +363.1
      - +35.3 / +19.0
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_ptpgen`` (PTP generator)
@@ -682,20 +722,20 @@ in any unit.
      - 0
      - 552 + 0
      - 57.7
-     - +746.7 / +1121.1
+     - +746.7 / +1,121.1
      - +37.4 / +18.7
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_supgen`` (supervision generator)
      - ``clk``
      - 3,098
      - 0
-     - 385 + 0
+     - 384 + 0
      - 56.6
-     - +800.8 / +1140.1
+     - +800.8 / +1,140.1
      - +23.3 / +19.5
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_pdelay`` (peer delay)
@@ -706,7 +746,7 @@ in any unit.
      - 64.8
      - +342.4 / +926.8
      - +34.9 / +15.0
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_servo`` (servo)
@@ -717,18 +757,18 @@ in any unit.
      - 62.2
      - +137.5 / +313.1
      - +41.5 / +15.1
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_mac`` (MAC)
      - ``clk``
-     - 23,630
+     - 23,543
      - 0
-     - 3,193 + 0
-     - 55.7
-     - +561.8 / +1311.5
-     - +23.0 / +18.7
-     - 0
+     - 3,172 + 0
+     - 55.0
+     - +220.0 / +337.3
+     - +22.2 / +18.1
+     - 0 (0)
      - 0
      - proved, exit 0
    * -
@@ -737,8 +777,8 @@ in any unit.
      -
      -
      -
-     - +972.7 / +986.6
-     - +65.5 / +19.4
+     - +971.9 / +986.4
+     - +60.8 / +18.6
      -
      -
      -
@@ -748,20 +788,64 @@ in any unit.
      -
      -
      -
-     - +1699.9 / +1862.1
-     - +66.1 / +19.5
+     - +1,689.0 / +1,853.9
+     - +66.4 / +17.4
      -
      -
      -
+   * - ``rsp_xmac`` (10 Gb/s MAC)
+     - ``clk``
+     - 34,432
+     - 0
+     - 4,322 + 0
+     - 55.3
+     - +287.5 / +368.0
+     - +29.9 / +16.9
+     - 0 (0)
+     - 0
+     - proved, exit 0
+   * -
+     - ``xgmii_rx_clk``
+     -
+     -
+     -
+     -
+     - +941.2 / +971.5
+     - +64.2 / +18.7
+     -
+     -
+     -
+   * -
+     - ``xgmii_tx_clk``
+     -
+     -
+     -
+     -
+     - +943.7 / +971.9
+     - +63.5 / +18.6
+     -
+     -
+     -
+   * - ``rsp_attach_mux`` (port 4 attachment)
+     - ``clk``
+     - 1,765
+     - 0
+     - 149 + 0
+     - 46.1
+     - +142.3 / +299.1
+     - +74.8 / +24.5
+     - 0 (0)
+     - 0
+     - proved, exit 0
    * - ``rsp_csr`` (registers)
      - ``clk``
-     - 48,771
+     - 50,264
      - 2
-     - 5,248 + 562
-     - 59.1
-     - +436.8 / +987.7
-     - +35.4 / +18.8
-     - 0
+     - 5,400 + 562
+     - 59.4
+     - +558.3 / +1,031.3
+     - +47.9 / +18.7
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_host`` (host port)
@@ -772,29 +856,29 @@ in any unit.
      - 52.1
      - +153.2 / +306.0
      - +40.0 / +13.0
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_fwd`` (forwarding)
      - ``clk``
-     - 52,320
+     - 46,550
      - 8
-     - 5,929 + 2,247
-     - 58.6
-     - +154.5 / +308.3
-     - +52.6 / +14.9
-     - 0
+     - 5,448 + 2,247
+     - 55.4
+     - +40.0 / +259.9
+     - +57.2 / +14.2
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_queue`` (queues)
      - ``clk``
-     - 41,619
+     - 41,451
      - 36
-     - 4,777 + 22,537
-     - 46.8
-     - +201.9 / +365.5
-     - +65.4 / +10.8
-     - 0
+     - 4,794 + 22,537
+     - 46.9
+     - +287.1 / +378.1
+     - +61.4 / +16.9
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_dupdisc`` (duplicate table)
@@ -805,50 +889,101 @@ in any unit.
      - 45.7
      - +214.7 / +340.6
      - +54.5 / +19.4
-     - 0
+     - 0 (0)
      - 0
      - proved, exit 0
    * - ``rsp_bufmgr`` (buffer)
      - ``clk``
-     - 64,193
-     - 65
-     - 7,034 + 120,759
-     - 46.1
-     - +7.6 / +234.9
-     - +24.8 / +14.6
-     - 0
+     - 91,015
+     - 69
+     - 10,094 + 121,882
+     - 46.5
+     - +3.8 / +236.3
+     - +57.1 / +16.1
+     - 0 (0)
      - 0
      - proved, exit 0
 
-All 18 unit module types pass. One of each type holds 464,244 standard cells
-of 53,729 um\ :sup:`2` and 151 macros of 170,823 um\ :sup:`2`. Every unit routes with
-no violation and no unrouted net, every routed netlist is proved equal to its RTL,
-and setup and hold are met everywhere. The worst setup slack at WC is that of the
-buffer unit (+7.6 ps), followed by the servo (+137.5 ps), the host port (+153.2 ps)
-and forwarding (+154.5 ps).
+All 20 unit module types pass. One of each type holds 522,653 standard cells of
+60,924 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
+violation and no unrouted net, every routed netlist is proved equal to its RTL, and
+setup and hold are met everywhere. The worst setup slack at WC is that of the buffer
+(+3.8 ps), on the path from the writer input ``wr_i[2].word`` through admission to
+the output ``admit_o[2].admitted``. The next is forwarding (+40.0 ps, from
+``dup_o.req_ready`` to ``enq_o.rsv_valid``). Both paths run straight through their
+unit, so they have 20 % of the period inside it (section Unit constraints), and their
+real margin depends on the neighbours' share, which only the whole-top layout times.
+Forwarding had +154.5 ps in release 1.0 with the same RTL, so this figure moves by
+more than 100 ps between syntheses. The servo (+137.5 ps), the port 4 attachment
+(+142.3 ps) and the host port (+153.2 ps) follow. The 10 Gb/s MAC meets both XGMII
+clocks with more than 940 ps to spare at WC, on the crossings into them.
 
-The buffer unit failed on hold at BC in its two earlier attempts, on the paths from
-the bank address registers (``u_ram.g_bank[n].bank_addr``) into the address pins of
-the ``fakeram7_2048x39`` macros of the banks, whose Liberty asks for 50 ps of hold.
-The first attempt repaired hold to the 20 ps margin on estimated wires after global
-routing, and the slack on extracted wires ended at -14.1 ps. The second, with a hold
-repair margin of 60 ps for this unit alone, ended at -21.7 ps (+14.3 ps setup at WC),
-because the repair then traded hold against setup and stopped at +2.5 ps on estimated
-wires. Both changed only the margin. The third attempt repairs hold again on extracted
-wires after detailed routing (section Hold at the buffer's macro pins): 338 hold cells
-and 268 resized cells took the worst hold slack at BC from -14.2 ps to +14.5 ps, and
-the unit passes with +14.6 ps of hold at BC and +7.6 ps of setup at WC, 0 router
-violations and no unrouted net.
+Hold slack at BC ends between +13.0 ps and +24.5 ps on every unit (+40.2 ps on the
+PTP record fork), because the repair before routing pads the ends to its 20 ps margin
+on estimated wires, and extraction takes up to 9 ps of that back.
 
-Hold slack at BC ends between +10.8 ps and +20 ps on every other unit (+40.2 ps on
-the PTP record fork), because the repair before routing pads the ends to its 20 ps
-margin on estimated wires, and extraction takes up to 9 ps of that back.
+In release 1.0 the buffer unit, then with 64-bit rows, failed on hold at BC in its
+two first attempts, on the paths from the bank address registers
+(``u_ram.g_bank[n].bank_addr``) into the address pins of the ``fakeram7_2048x39``
+macros of the banks, whose Liberty asks for 50 ps of hold. The first attempt repaired
+hold to the 20 ps margin on estimated wires after global routing, and the slack on
+extracted wires ended at -14.1 ps. The second, with a hold repair margin of 60 ps for
+this unit alone, ended at -21.7 ps, because the repair then traded hold against setup.
+The repair after routing (section Hold at the buffer's macro pins) passed the third.
 
 Whole top
 ~~~~~~~~~
 
-The fifth attempt (``make pnr-top NUM_CORES=3``) laid out the synthesized netlist of
-the fourth attempt below with the route DRC check of the section Register file pin
+``make pnr-top NUM_CORES=3`` laid out synthesis's netlist of the whole top on the RTL
+of this tree (481,059 cells, 142,831 registers and 155 macros from ``make synth``),
+with the settings above, in 2,191 s (36.5 minutes) of flow steps on three cores and
+9.2 GB at most. The layout check passes: setup and hold are met on every clock at
+both corners, every net is routed, and the route DRC report holds no violation. The
+sign-off report was written again from the routed layout with the corrected slack
+reading (section Layout), which left the routed netlist byte for byte as it was and
+moved only the core clock setup figure at WC, from +386.9 ps to +28.1 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item (``make pnr-top``)
+     - Result
+   * - core clock tree
+     - latency 406 ps to 695 ps at WC on placement estimates, skew 289 ps
+   * - hold buffers
+     - 124,954 after the clock tree (the repair stopped at its buffer limit), 24,899 after global routing, 1,125 after detailed routing on extracted wires (with 921 resized cells), which took the worst hold slack from +5.0 ps to +15.0 ps
+   * - cells and area
+     - 676,579 standard cells, 84,511 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 48.7 % of a core of 526,140 um\ :sup:`2`
+   * - detailed routing
+     - 39,197 violations after the first pass, 0 at its end, 5.03 m of wire, no unrouted net. The routing of the repair after routing ended with a count of 0, the router having set aside 44 markers among cells, supplies and obstructions. The check then deleted the 172 register file obstructions and found no violation
+   * - core clock (2,500 ps), setup WC / BC
+     - +28.1 / +814.4 ps
+   * - core clock, hold WC / BC
+     - +39.5 / +15.1 ps
+   * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
+     - +1,112.0 ps (port 4), +17.3 ps (port 5)
+   * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
+     - +1,378.3 ps (port 2), +19.6 ps (port 1)
+   * - XGMII receive clock (6,400 ps), setup WC, hold BC
+     - +1,382.5 ps, +18.1 ps
+   * - XGMII transmit clock (6,400 ps), setup WC, hold BC
+     - +1,174.8 ps, +15.9 ps
+
+The worst core path at WC runs from the APB input ``paddr[3]`` into the read data
+register of the register block (``u_csr.u_apb.rdata_q[15]``). It carries nine hold
+buffers of 281 ps in all at the input. The hold repair put them there because the
+minimum input delay of 100 ps is counted from the clock source, while the register
+sees the latency of the clock tree. The unit layout of the register block, with the
+same input delays, has +558.3 ps on its worst path, from ``paddr[1]``. The worst
+hold end at BC is a register of the buffer's port 5 reader
+(``u_bufmgr.g_rd[5].u_rd.pipe1``).
+
+The whole-top attempts on release 1.0 are described below. Its fifth and last attempt
+failed the check on the router's own count of 14 V4 vias beside the pin access
+obstructions, where the run on this tree ended with a count of 0.
+
+On release 1.0, the fifth attempt (``make pnr-top NUM_CORES=3``) laid out the
+synthesized netlist of the fourth attempt below with the route DRC check of the section Register file pin
 access, in 27 minutes of flow steps on three cores. Its routed netlist and its
 ``6_final.def`` are byte for byte equal to those of the fourth attempt, the detailed
 routing log shows the same violation counts pass by pass, and
@@ -863,7 +998,7 @@ on the fifth attempt's ``6_final.odb``, after fill, ``drt::check_drc`` found no
 violation there either.
 
 The fourth attempt (``make pnr-top NUM_CORES=4``) laid out synthesis's netlist of the
-whole top on the RTL of this tree, with the settings above and the hold repair after
+whole top on the RTL of release 1.0, with the settings above and the hold repair after
 routing, in 36 minutes of flow steps on four cores. Synthesis gave 442,396 cells
 (131,707 registers) and 151 macros. Setup and hold are met on every clock at both
 corners and every net is routed, but detailed routing left 14 violations, so
@@ -883,7 +1018,7 @@ corners and every net is routed, but detailed routing left 14 violations, so
    * - detailed routing
      - 33,898 violations after the first pass, 21 at its end (20 via spacing on V4, 1 short on M6), 14 after the routing of the repair after routing (via spacing on V4), 4.60 m of wire, no unrouted net
    * - core clock (2,500 ps), setup WC / BC
-     - +360.3 / +1,211.0 ps
+     - +360.3 / +1,211.0 ps (the WC figure likely that of the crossings, section Layout)
    * - core clock, hold WC / BC
      - +51.7 / +16.0 ps (+5.3 ps at BC before the repair after routing)
    * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
@@ -929,9 +1064,9 @@ The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. The first two checks below were run on the
-netlist of ``make synth`` of this tree (this tree's RTL, without XOR and
-XNOR cells, 442,396 cells), run again after the hold repair after routing was added,
-which leaves synthesis's netlist as it was; the third on that of commit 5dfb8d2.
+netlist of ``make synth`` of release 1.0 (without XOR and XNOR cells, 442,396 cells)
+and have not been run on the netlist with the 10 Gb/s interlink; the third on that of
+commit 5dfb8d2.
 
 .. list-table::
    :header-rows: 1
@@ -959,13 +1094,13 @@ unit's synthesis. Only a proof passes.
 
 A unit of one clock is checked in reset mode. Both designs start from any state,
 ``rst_n`` is held for four cycles, and from then on every output and macro pin must
-agree. Registers that no reset sets power up free in both. The MAC has three clocks,
+agree. Registers that no reset sets power up free in both. Each MAC has three clocks,
 and the checker counts reset cycles on one clock only, so reset mode ends there
-without an answer. The MAC is therefore checked in replace mode: after four rounds
+without an answer. Both MACs are therefore checked in replace mode: after four rounds
 of all three clocks, every power-up state of the netlist must act as some power-up
 state of the RTL. Nothing is compared during the four rounds, and the checker does
 not judge glitches or crossings between the clocks in this mode. The whole top has
-thirteen clocks and gets the same mode.
+fifteen clocks and gets the same mode.
 
 The first runs on the whole top found the netlists different from the RTL at
 ``wd_in[0]`` of a macro of the queue's pool RAM, in the first cycle after the resets.
