@@ -5,77 +5,92 @@ module rsp_netlist_reset_tb;
   localparam int NumGmii = 6;
   localparam realtime CorePeriod = 2.5ns;
   localparam realtime GmiiPeriod = 8ns;
+  localparam realtime XgmiiPeriod = 6.4ns;
   localparam int ResetCycles = 64;  // core cycles, over four cycles of every port clock
   localparam int CheckCycles = 6000;  // past the init phase of 4,352 cycles
 
-  logic                     clk;
-  logic                     rst_n;
-  logic [NumGmii-1:0]       gmii_rx_clk;
-  logic [NumGmii-1:0]       gmii_rx_rst_n;
-  logic [NumGmii-1:0][7:0]  gmii_rxd;
-  logic [NumGmii-1:0]       gmii_rx_dv;
-  logic [NumGmii-1:0]       gmii_rx_er;
-  logic [NumGmii-1:0]       gmii_tx_clk;
-  logic [NumGmii-1:0]       gmii_tx_rst_n;
-  logic [NumGmii-1:0][7:0]  gmii_txd;
-  logic [NumGmii-1:0]       gmii_tx_en;
-  logic [NumGmii-1:0]       gmii_tx_er;
-  logic                     s_axis_tready;
-  logic                     m_axis_tvalid;
-  logic [63:0]              m_axis_tdata;
-  logic [7:0]               m_axis_tkeep;
-  logic                     m_axis_tlast;
-  logic                     m_axis_tuser;
-  logic [31:0]              prdata;
-  logic                     pready;
-  logic                     pslverr;
-  logic                     pps;
-  logic                     sample_pulse;
-  logic                     irq;
-  logic                     checking;
-  int                       errors;
-  int                       checks;
-  int                       unknown_count[string];
+  logic                    clk;
+  logic                    rst_n;
+  logic [NumGmii-1:0]      gmii_rx_clk;
+  logic [NumGmii-1:0]      gmii_rx_rst_n;
+  logic [NumGmii-1:0][7:0] gmii_rxd;
+  logic [NumGmii-1:0]      gmii_rx_dv;
+  logic [NumGmii-1:0]      gmii_rx_er;
+  logic [NumGmii-1:0]      gmii_tx_clk;
+  logic [NumGmii-1:0]      gmii_tx_rst_n;
+  logic [NumGmii-1:0][7:0] gmii_txd;
+  logic [NumGmii-1:0]      gmii_tx_en;
+  logic [NumGmii-1:0]      gmii_tx_er;
+  logic                    xgmii_rx_clk;
+  logic                    xgmii_rx_rst_n;
+  logic                    xgmii_tx_clk;
+  logic                    xgmii_tx_rst_n;
+  logic [       63:0]      xgmii_txd;
+  logic [        7:0]      xgmii_txc;
+  logic                    s_axis_tready;
+  logic                    m_axis_tvalid;
+  logic [       63:0]      m_axis_tdata;
+  logic [        7:0]      m_axis_tkeep;
+  logic                    m_axis_tlast;
+  logic                    m_axis_tuser;
+  logic [       31:0]      prdata;
+  logic                    pready;
+  logic                    pslverr;
+  logic                    pps;
+  logic                    sample_pulse;
+  logic                    irq;
+  logic                    checking;
+  int                      errors;
+  int                      checks;
+  int                      unknown_count  [string];
 
   rsp_top dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .gmii_rx_clk  (gmii_rx_clk),
-      .gmii_rx_rst_n(gmii_rx_rst_n),
-      .gmii_rxd     (gmii_rxd),
-      .gmii_rx_dv   (gmii_rx_dv),
-      .gmii_rx_er   (gmii_rx_er),
-      .gmii_tx_clk  (gmii_tx_clk),
-      .gmii_tx_rst_n(gmii_tx_rst_n),
-      .gmii_txd     (gmii_txd),
-      .gmii_tx_en   (gmii_tx_en),
-      .gmii_tx_er   (gmii_tx_er),
-      .s_axis_tvalid(1'b0),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (64'd0),
-      .s_axis_tkeep (8'd0),
-      .s_axis_tlast (1'b0),
-      .s_axis_tdest (4'd0),
-      .s_axis_tuser (1'b0),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(1'b1),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .psel         (1'b0),
-      .penable      (1'b0),
-      .pwrite       (1'b0),
-      .paddr        (16'd0),
-      .pwdata       (32'd0),
-      .pstrb        (4'd0),
-      .pprot        (3'd0),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .pps          (pps),
-      .sample_pulse (sample_pulse),
-      .irq          (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gmii_rx_clk   (gmii_rx_clk),
+      .gmii_rx_rst_n (gmii_rx_rst_n),
+      .gmii_rxd      (gmii_rxd),
+      .gmii_rx_dv    (gmii_rx_dv),
+      .gmii_rx_er    (gmii_rx_er),
+      .gmii_tx_clk   (gmii_tx_clk),
+      .gmii_tx_rst_n (gmii_tx_rst_n),
+      .gmii_txd      (gmii_txd),
+      .gmii_tx_en    (gmii_tx_en),
+      .gmii_tx_er    (gmii_tx_er),
+      .xgmii_rx_clk  (xgmii_rx_clk),
+      .xgmii_rx_rst_n(xgmii_rx_rst_n),
+      .xgmii_rxd     ({8{8'h07}}),
+      .xgmii_rxc     (8'hFF),
+      .xgmii_tx_clk  (xgmii_tx_clk),
+      .xgmii_tx_rst_n(xgmii_tx_rst_n),
+      .xgmii_txd     (xgmii_txd),
+      .xgmii_txc     (xgmii_txc),
+      .s_axis_tvalid (1'b0),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (64'd0),
+      .s_axis_tkeep  (8'd0),
+      .s_axis_tlast  (1'b0),
+      .s_axis_tdest  (4'd0),
+      .s_axis_tuser  (1'b0),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (1'b1),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .psel          (1'b0),
+      .penable       (1'b0),
+      .pwrite        (1'b0),
+      .paddr         (16'd0),
+      .pwdata        (32'd0),
+      .pstrb         (4'd0),
+      .pprot         (3'd0),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .pps           (pps),
+      .sample_pulse  (sample_pulse),
+      .irq           (irq)
   );
 
   // CLOCKS
@@ -100,6 +115,19 @@ module rsp_netlist_reset_tb;
     end
   end
 
+  initial begin
+    xgmii_rx_clk = 1'b0;
+    xgmii_tx_clk = 1'b0;
+    #(0.5ns);
+    fork
+      forever #(XgmiiPeriod / 2) xgmii_rx_clk = !xgmii_rx_clk;
+      begin
+        #(1.1ns);
+        forever #(XgmiiPeriod / 2) xgmii_tx_clk = !xgmii_tx_clk;
+      end
+    join
+  end
+
   assign gmii_rxd   = '0;
   assign gmii_rx_dv = '0;
   assign gmii_rx_er = '0;
@@ -109,12 +137,16 @@ module rsp_netlist_reset_tb;
     rst_n = 1'b0;
     gmii_rx_rst_n = '0;
     gmii_tx_rst_n = '0;
+    xgmii_rx_rst_n = 1'b0;
+    xgmii_tx_rst_n = 1'b0;
     checking = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     checking <= 1'b1;
     rst_n <= 1'b1;
     gmii_rx_rst_n <= '1;
     gmii_tx_rst_n <= '1;
+    xgmii_rx_rst_n <= 1'b1;
+    xgmii_tx_rst_n <= 1'b1;
   end
 
   // CHECKS
@@ -150,6 +182,14 @@ module rsp_netlist_reset_tb;
         check_known($sformatf("gmii_tx_en[%0d]", port), gmii_tx_en[port]);
         check_known($sformatf("gmii_tx_er[%0d]", port), gmii_tx_er[port]);
       end
+    end
+  end
+
+  // The XGMII MAC is not selected after reset and must drive idle characters.
+  always @(negedge xgmii_tx_clk) begin
+    if (checking) begin
+      check_known("xgmii_txc", ^xgmii_txc);
+      check_known("xgmii_txd", ^xgmii_txd);
     end
   end
 
