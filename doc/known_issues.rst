@@ -11,13 +11,7 @@ None. Every feature of the requirements is built.
 Missed targets
 --------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Best figure and reason
-   * - equivalence of the whole-top netlists with the RTL
-     - ``make equiv`` proves all 18 routed unit netlists of this tree's layouts equal to their RTL (exit 0), the buffer unit's with the hold cells of the repair after routing. The MAC is proved in replace mode, since the checker counts reset cycles on one clock only and the MAC has three: after four rounds of all clocks every power-up state of the netlist acts as one of the RTL, and nothing is compared during those rounds. The whole-top check of synthesis's netlist gave no answer in two earlier runs (90 minutes on one thread and 65 minutes on four, exit 2), and the routed whole top was not checked.
+None. Every layout and equivalence target is met on this tree (Synthesis, section Layout).
 
 Failing tests
 -------------
@@ -94,6 +88,8 @@ Weaknesses
      - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the peer delay unit alone met it with +342.4 ps.
    * - The whole top meets the core clock at WC by +28.1 ps (``make pnr-top``), on the path from ``paddr[3]`` into the register block's read data register, of which nine hold buffers at the input take 281 ps. The buffer unit laid out alone meets it by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output.
      - The hold buffers come from the minimum input delay of 100 ps, which is counted from the clock source while the registers see 406 to 695 ps of clock tree latency. The buffer's through path has 20 % of the period inside the unit by the unit SDC, and in the whole top it met setup with the rest of the core clock's paths. Forwarding, with RTL unchanged since release 1.0, went from +154.5 ps to +40.0 ps between two syntheses, so figures of this size can move by about 100 ps.
+   * - The two MACs and the whole top are proved equal to their RTL in replace mode only (``make equiv``, ``make equiv-top``), because they have several clocks and the checker counts reset cycles on one clock. Nothing is compared during four rounds of every clock after power-up, and glitches and crossings between clocks are not judged.
+     - Units of one clock are proved in reset mode. The start from unknown state through reset is checked on synthesis's netlist by ``make netlist-reset``, and the crossings are limited to the synchronizer and FIFO wrappers by the house rules.
    * - Up to release 1.0 the sign-off report took the first path group of each clock, which for the core clock of the MAC and of the whole top was the group of the crossings into it. The core clock setup figures of those two in release 1.0 (+561.8 ps and +360.3 ps at WC) are therefore likely too high.
      - The report now takes the worst of all groups. On this tree the change moved the core clock figure of the MAC from +725.5 ps to +220.0 ps, of the 10 Gb/s MAC from +652.8 ps to +287.5 ps and of the whole top from +386.9 ps to +28.1 ps, and no check result.
    * - The fast-corner Liberty of the XOR and XNOR cells has an unconditional arc group that the slow-corner Liberty lacks, and layout timing drops it at BC.

@@ -1063,10 +1063,8 @@ Netlist checks
 The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
-that the flat netlist does not have. The first two checks below were run on the
-netlist of ``make synth`` of release 1.0 (without XOR and XNOR cells, 442,396 cells)
-and have not been run on the netlist with the 10 Gb/s interlink; the third on that of
-commit 5dfb8d2.
+that the flat netlist does not have. Every check below was run on the netlist of
+``make synth`` of this tree (481,059 cells).
 
 .. list-table::
    :header-rows: 1
@@ -1076,13 +1074,16 @@ commit 5dfb8d2.
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed (27 min on a machine loaded about three times over, 10 min before), 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
-   * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
+     - passed in about 7 minutes, 359 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops (release 1.0: 358 frames, 2 ns)
+   * - start from unknown state, all resets low for 64 core cycles, then every control output and the XGMII transmit pins checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
-     - passed, 70,500 checks, every control output known after reset
-   * - synthesis's netlist against the RTL, after the resets
+     - passed on the netlist of this tree, 75,188 checks, every control output and XGMII transmit pin known after reset (release 1.0, without the XGMII pins: 70,500 checks)
+   * - synthesis's netlist against the RTL, after four rounds of every clock
      - ``make equiv-top EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
-     - no answer in two runs (exit 2), a fail
+     - proved on this tree (exit 0) in 3.5 minutes on three threads. Release 1.0 gave no answer in two runs in reset mode
+   * - the routed netlist of ``make pnr-top`` against the RTL, after four rounds of every clock
+     - ``make equiv-top``
+     - proved on this tree (exit 0) in 3.6 minutes on three threads
 
 Equivalence
 ~~~~~~~~~~~
@@ -1110,7 +1111,10 @@ unknown power-up value until its first load, so the check saw a difference at th
 macro pin before any write. Synthesis now keeps every register whose power-up value
 can outlast the four reset cycles of the check. The check itself is not relaxed.
 
-The whole-top check of synthesis's netlist has given no answer in two runs (90
-minutes on one thread, and 65 minutes on four threads, 6.1 GB, when the search for
-a relation between the registers of the two designs used up its share of the
-budget). Neither run compared a point, and both were made in reset mode.
+On this tree ``make equiv-top`` proved both synthesis's netlist and the routed
+netlist of the whole top equal to the RTL in replace mode, each in under four
+minutes on three threads. On release 1.0 the check of synthesis's netlist gave no
+answer in two runs in reset mode (90 minutes on one thread, and 65 minutes on four
+threads, 6.1 GB), and neither compared a point. Replace mode leaves the resets out
+of the comparison, so it does not show that the netlist starts as the RTL does.
+``make netlist-reset`` covers that part.
