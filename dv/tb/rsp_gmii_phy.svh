@@ -92,6 +92,14 @@ class rsp_gmii_phy extends rsp_phy;
     repeat (count) @(posedge vif.line_clk);
   endtask
 
+  virtual function realtime rx_period();
+    return 8.0 / (1.0 + rx_ppm * 1.0e-6);
+  endfunction
+
+  virtual function realtime sfd_after_edge();
+    return 8 * rx_period();
+  endfunction
+
   virtual task start();
     vif.rx_clk = 1'b0;
     vif.tx_clk = 1'b0;

@@ -32,6 +32,11 @@ virtual class rsp_phy;
   pure virtual task tx_cycles(int count);
   pure virtual task rx_cycles(int count);
 
+  // Receive clock period, and the time from the receive edge at which a frame is queued on an
+  // idle line to the point where the switch takes the timestamp of its SFD
+  pure virtual function realtime rx_period();
+  pure virtual function realtime sfd_after_edge();
+
   function void close_pcap();
     if (pcap_out != null) pcap_out.close();
     if (pcap_in != null) pcap_in.close();

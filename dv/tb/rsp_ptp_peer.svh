@@ -1,6 +1,6 @@
 // API
-//   peer = new(node, port, addr)  the PTP port of another clock, behind the PHY model of a GMII
-//                                 port that is not cabled to a switch
+//   peer = new(node, port, addr)  the PTP port of another clock, behind the PHY model of a port
+//                                 that is not cabled to a switch, GMII or the XGMII of port 4
 //   peer.cable                    one-way cable delay in both directions
 //   peer.two_step                 answer with Pdelay_Resp and Pdelay_Resp_Follow_Up
 //   peer.with_tag, peer.path        send with an HSR tag of this path, as a ring node does
@@ -60,8 +60,8 @@ class rsp_ptp_peer;
     line = new(1);
   endfunction
 
-  function rsp_tb_pkg::rsp_gmii_phy phy();
-    return rsp_tb_pkg::rsp_tb_env::phy(node, port);
+  function rsp_tb_pkg::rsp_phy phy();
+    return rsp_tb_pkg::rsp_tb_env::port(node, port);
   endfunction
 
   task start();
@@ -104,7 +104,7 @@ class rsp_ptp_peer;
   // REQUESTS FROM THE SWITCH
   task watch();
     forever begin
-      rsp_tb_pkg::rsp_gmii_phy port_phy = phy();
+      rsp_tb_pkg::rsp_phy port_phy = phy();
       while (scanned < port_phy.settled_received()) begin
         rsp_model_frame frame = rsp_model_probe::from_tb(port_phy.received[scanned]);
         scanned++;
@@ -134,11 +134,11 @@ class rsp_ptp_peer;
   endfunction
 
   task answer(rsp_model_frame request);
-    rsp_tb_pkg::rsp_gmii_phy port_phy = phy();
+    rsp_tb_pkg::rsp_phy port_phy = phy();
     realtime t2 = request.sfd_time + cable;
     int unsigned wait_ps = $urandom_range(turnaround_high / 1ps, turnaround_low / 1ps);
     realtime wanted = t2 + wait_ps * 1ps;
-    realtime period = 8.0ns / (1.0 + port_phy.rx_ppm * 1.0e-6);
+    realtime period = port_phy.rx_period();
     realtime start_edge;
     realtime sfd_at;
     realtime t3;
@@ -157,11 +157,11 @@ class rsp_ptp_peer;
     forever begin
       while (port_phy.settled_queued() != 0) #8ns;
       if ($realtime < wanted + cable - 10 * period) #(wanted + cable - 10 * period - $realtime);
-      @(posedge port_phy.vif.rx_clk);
+      port_phy.rx_cycles(1);
       if (port_phy.settled_queued() == 0) break;
     end
     start_edge = $realtime;
-    sfd_at = start_edge + 8 * period;
+    sfd_at = start_edge + port_phy.sfd_after_edge();
     t3 = sfd_at - cable;
 
     if (!two_step) begin
@@ -234,7 +234,7 @@ class rsp_ptp_peer;
 
   // The switch must have sampled the response's SFD exactly where the peer placed it.
   function void check_sfd(rsp_model_frame response, realtime sfd_at);
-    rsp_tb_pkg::rsp_gmii_phy port_phy = phy();
+    rsp_tb_pkg::rsp_phy port_phy = phy();
     for (int i = port_phy.delivered.size() - 1; i >= 0; i--) begin
       realtime off = port_phy.delivered[i].sfd_time - sfd_at;
       if (off < 1ps && off > -1ps) return;
@@ -250,7 +250,7 @@ class rsp_ptp_peer;
 
   // OWN REQUESTS
   task request_loop();
-    rsp_tb_pkg::rsp_gmii_phy port_phy = phy();
+    rsp_tb_pkg::rsp_phy port_phy = phy();
     forever begin
       rsp_model_frame request;
       if (request_every == 0) begin

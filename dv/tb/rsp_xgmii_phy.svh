@@ -163,6 +163,22 @@ class rsp_xgmii_phy extends rsp_phy;
     repeat (count) @(posedge vif.rx_clk);
   endtask
 
+  virtual function realtime rx_period();
+    return 6.4 / (1.0 + rx_ppm * 1.0e-6);
+  endfunction
+
+  // The start goes into lane 0 of the word made just after the edge, so the SFD is in lane 7 of
+  // the word sampled one edge later. A fixed start lane of 4 would move it by half a word.
+  virtual function realtime sfd_after_edge();
+    if (start_lane > 0) rsp_tb_log::error("a frame timed from its edge needs start_lane -1 or 0");
+    return rx_period() + 7 * LaneTime;
+  endfunction
+
+  // Sequence ordered sets are on the receive lines, or about to be
+  function bit fault_running();
+    return fault_item != null || urgent != null;
+  endfunction
+
   virtual task start();
     vif.rx_clk = 1'b0;
     vif.tx_clk = 1'b0;
