@@ -39,6 +39,8 @@
 `include "tests/prp_model_tests.svh"
 `include "tests/cov_tests.svh"
 `include "tests/xgmii_tests.svh"
+`include "tests/xg_ptp_tests.svh"
+`include "tests/xg_link_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -164,6 +166,16 @@ function automatic bit select_test(string name);
     "redbox_prp_repeat": rsp_tb_env::budget = 200_000;
     "quadbox_roles": rsp_tb_env::budget = 200_000;
     "xgmii_phy_loop": rsp_tb_env::budget = 200_000;
+    "tc_xg_phase": rsp_tb_env::budget = 2_000_000;
+    "tc_xg_check": rsp_tb_env::budget = 800_000;
+    "tc_accuracy_xg": rsp_tb_env::budget = 14_000_000;
+    "latency_xg_idle": rsp_tb_env::budget = 8_000_000;
+    "latency_xg_idle_quick": rsp_tb_env::budget = 300_000;
+    "latency_xg_load": rsp_tb_env::budget = 5_000_000;
+    "latency_xg_load_quick": rsp_tb_env::budget = 500_000;
+    "pdelay_xg": rsp_tb_env::budget = 300_000;
+    "pdelay_xg_two_step": rsp_tb_env::budget = 300_000;
+    "xg_fault": rsp_tb_env::budget = 1_500_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -292,6 +304,16 @@ task automatic run_test(string name);
     "redbox_prp_repeat": test_redbox_prp_repeat();
     "quadbox_roles": test_quadbox_roles();
     "xgmii_phy_loop": test_xgmii_phy_loop();
+    "tc_xg_phase": test_tc_xg_phase();
+    "tc_xg_check": test_tc_xg_check();
+    "tc_accuracy_xg": test_tc_accuracy_xg();
+    "latency_xg_idle": test_latency_xg_idle();
+    "latency_xg_idle_quick": test_latency_xg_idle_quick();
+    "latency_xg_load": test_latency_xg_load();
+    "latency_xg_load_quick": test_latency_xg_load_quick();
+    "pdelay_xg": test_pdelay_xg();
+    "pdelay_xg_two_step": test_pdelay_xg_two_step();
+    "xg_fault": test_xg_fault();
     default: ;
   endcase
 endtask
