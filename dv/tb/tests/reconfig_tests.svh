@@ -15,6 +15,7 @@ bit rc_busy[4][NUM_PAIRS];
 semaphore rc_apb_lock[4];
 bit rc_stop;
 bit rc_quadbox;
+bit rc_xg;  // port 4 of every node on its XGMII
 bit rc_bridge[4];  // rings joined at the node, or about to be
 int rc_target;
 realtime rc_last_start;  // no change starts after this time, with +reconfig_stop_us
@@ -80,13 +81,15 @@ task automatic rc_adopted(int node, bit [6:0] mask, realtime written, realtime w
   if ($realtime < limit) #(limit - $realtime);
   adopted = limit;
   for (int port = 0; port < NUM_GMII; port++) begin
-    rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+    rsp_gmii_phy gmii = rsp_tb_env::phy(node, port);
+    rsp_phy phy = rsp_tb_env::port(node, port);
     realtime give_up = $realtime + 15us;
     if (!mask[port]) continue;
-    while (phy.vif.line_dv === 1'b1 && $realtime < give_up) #8ns;
+    if (phy == gmii) while (gmii.vif.line_dv === 1'b1 && $realtime < give_up) #8ns;
+    else while (phy.sending && $realtime < give_up) #1ns;
     for (int i = phy.delivered.size() - 1; i >= 0; i--) begin
       rsp_frame frame = phy.delivered[i];
-      realtime ends = frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns;
+      realtime ends = frame.sfd_time + (frame.data.size() + FCS_BYTES) * phy.byte_time * 1ns;
       if (ends <= written) break;
       if (frame.sfd_time <= limit && ends + RC_RACE > adopted) adopted = ends + RC_RACE;
     end
@@ -485,7 +488,7 @@ task automatic rc_traffic(int node, int pair);
     if (from_link && length < MIN_FRAME_BYTES) length = MIN_FRAME_BYTES;
     frame = rc_frame(dst, src, length, id);
     rc_model.sent(id, node, pair, from_link, dst, src, $realtime);
-    if (from_link) rsp_tb_env::phy(node, 4).send(frame);
+    if (from_link) rsp_tb_env::port(node, 4).send(frame);
     else rsp_tb_env::host_tx(node).send(frame.data, 4'(pair));
     line_time = 8ns * ((length < 60 ? 60 : length) + HSR_TAG_BYTES + 4 + 8 + 12);
     rc_offered[pair] += line_time;
@@ -522,7 +525,7 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
   // frames on the receive lines of the interlink
   for (int node = 0; node < 4; node++) begin
     rsp_axis_source source = rsp_tb_env::host_tx(node);
-    rsp_gmii_phy phy = rsp_tb_env::phy(node, 4);
+    rsp_phy phy = rsp_tb_env::port(node, 4);
     foreach (source.accepted[i]) begin
       int id = rc_frame_id(source.accepted[i]);
       if (id >= 0) rc_model.taken(id, source.first_times[i], source.accept_times[i]);
@@ -532,7 +535,7 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
       int id = rc_frame_id(frame.data);
       if (id >= 0)
         rc_model.taken(id, frame.sfd_time,
-                       frame.sfd_time + (frame.data.size() + FCS_BYTES) * 8ns);
+                       frame.sfd_time + (frame.data.size() + FCS_BYTES) * phy.byte_time * 1ns);
     end
   end
   for (int node = 0; node < 4; node++) begin
@@ -545,18 +548,18 @@ task automatic rc_collect(realtime from, realtime to, output real load[NUM_PAIRS
     redbox_busy[node] = 0.0;
     redbox_time[node] = rc_redbox_time(node, from, to);
     for (int port = 0; port < NUM_GMII; port++) begin
-      rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+      rsp_phy phy = rsp_tb_env::port(node, port);
       real busy = 0.0;
       real share;
       foreach (phy.received[i]) begin
         rsp_frame frame = phy.received[i];
         int id = rc_frame_id(frame.data);
         if (frame.sfd_time >= from && frame.sfd_time < to) begin
-          busy += 8.0 * (frame.data.size() + 24);
+          busy += phy.byte_time * (frame.data.size() + 24);
           if (port == 4 && rsp_model_pkg::rsp_model_reconfig::is_redbox(
                   rc_model.cfg_at(node, 0, frame.sfd_time).mode
               ))
-            redbox_busy[node] += 8.0 * (frame.data.size() + 24);
+            redbox_busy[node] += phy.byte_time * (frame.data.size() + 24);
         end
         if (id < 0) continue;
         if (frame.fcs_ok && frame.sfd_seen && !frame.er_seen)
@@ -626,6 +629,7 @@ task automatic rc_run(int changes);
   if (!ring_four_ready()) return;
   if (!$value$plusargs("changes=%d", rc_target)) rc_target = changes;
   if (!$value$plusargs("reconfig_quadbox=%d", rc_quadbox)) rc_quadbox = 1'b0;
+  if (!$value$plusargs("reconfig_xg=%d", rc_xg)) rc_xg = 1'b0;
   rc_model = new();
   rc_ring_out_node = -1;
   rc_ring_ended = 1'b0;
@@ -654,6 +658,7 @@ task automatic rc_run(int changes);
     longint last_busy;
     longint first_done;
     wait_init_done(node, last_busy, first_done);
+    if (rc_xg) xgmii_attach(node, 1'b1);
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       rsp_model_pkg::rc_pair_cfg_t cfg;
       cfg.mode = MODE_HSR;
