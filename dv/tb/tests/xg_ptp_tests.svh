@@ -33,6 +33,7 @@ task automatic xg_start(int nodes, bit cut_through = 1'b1, bit ptp_to_host = 1'b
     longint first_done;
     wait_init_done(node, last_busy, first_done);
     xgmii_attach(node, 1'b1);
+    model_board.nodes[node].byte_time[XGMII_PORT] = 0.8ns;
     ring_configure(node, cut_through, ptp_to_host);
   end
 endtask
