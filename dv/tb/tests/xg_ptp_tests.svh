@@ -58,6 +58,35 @@ function automatic real xg_round_phase(int node, realtime at);
   return since - round * $floor(since / round);
 endfunction
 
+function automatic int xg_phase_bin(int node, realtime at);
+  int bin = int'($floor(xg_round_phase(node, at) / (XG_ROUND / 1ns) * XG_PHASE_BINS));
+  return bin < XG_PHASE_BINS ? bin : XG_PHASE_BINS - 1;
+endfunction
+
+// Starts a frame on a GMII port of node 0 at whichever of the next five receive edges puts its
+// SFD into the phase bin hit least so far. Five edges span the round, and the drift of the port
+// clock moves the five choices through the bins between them.
+task automatic xg_send_at_phase(int port, rsp_model_pkg::rsp_model_frame frame,
+                                ref int planned[XG_PHASE_BINS]);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+  realtime period;
+  int wait_edges = 1;
+  int least = 1 << 30;
+  while (phy.settled_queued() != 0) #8ns;
+  phy.rx_cycles(1);
+  period = phy.rx_period();
+  for (int candidate = 1; candidate <= 5; candidate++) begin
+    int bin = xg_phase_bin(0, $realtime + candidate * period + phy.sfd_after_edge());
+    if (planned[bin] < least) begin
+      least = planned[bin];
+      wait_edges = candidate;
+    end
+  end
+  phy.rx_cycles(wait_edges);
+  planned[xg_phase_bin(0, $realtime+phy.sfd_after_edge())]++;
+  ring_phy_send(0, port, frame, 12);
+endtask
+
 // BACKGROUND LOAD ON PORT 4
 // Two proxy nodes are learned first, so that frames between them stay on their own network: the
 // RedBox takes them at line rate into the buffer and sends them nowhere. The host sends to port 4
@@ -146,7 +175,17 @@ function automatic void xg_load_share(int node, realtime from, realtime to, outp
   tx = tx_ns / ((to - from) / 1ns);
 endfunction
 
-// No port of the node may have underrun, and every frame left with a good FCS, on port 4 too
+localparam int XG_LOSS_COUNTERS[7] = '{
+    CNT_TX_UNDERRUN,
+    CNT_RX_OVERFLOW,
+    CNT_DROP_NOCELL,
+    CNT_DROP_QUOTA,
+    CNT_TRUNCATED,
+    CNT_DROP_FULL,
+    CNT_DROP_CREDIT
+};
+
+// Nothing admitted may be lost and no port may have underrun, and every frame left with a good FCS, on port 4 too
 // unless faults may have cut frames there.
 task automatic xg_check_clean(int node, bit port4_whole = 1'b1);
   longint count;
@@ -154,9 +193,12 @@ task automatic xg_check_clean(int node, bit port4_whole = 1'b1);
   rsp_gmii_phy phy;
   rsp_xgmii_phy xphy = xg_phy(node);
   for (int port = 0; port < NUM_GMII; port++) begin
-    ring_counter(node, port, CNT_TX_UNDERRUN, count);
-    rsp_tb_env::check(count == 0, $sformatf("n%0d port %0d: TX_UNDERRUN is %0d", node, port, count
-                      ));
+    foreach (XG_LOSS_COUNTERS[i]) begin
+      ring_counter(node, port, XG_LOSS_COUNTERS[i], count);
+      rsp_tb_env::check(
+          count == 0, $sformatf(
+          "n%0d port %0d: %s is %0d", node, port, COUNTER_NAMES[XG_LOSS_COUNTERS[i]], count));
+    end
     if (port == XGMII_PORT) continue;
     phy = rsp_tb_env::phy(node, port);
     foreach (phy.received[i]) bad += !phy.received[i].fcs_ok;
@@ -208,6 +250,7 @@ endfunction
 // a round, so 80 us of Syncs sweep every phase of it, and the run checks that each 0.5 ns bin was
 // hit. Syncs also reach port 4 with the tag removed and are checked there.
 task automatic tc_xg_phase_run(int syncs, int held);
+  int planned[XG_PHASE_BINS];
   int hits[XG_PHASE_BINS];
   int hit_count = 0;
   int one_step = 0;
@@ -237,14 +280,14 @@ task automatic tc_xg_phase_run(int syncs, int held);
       rsp_model_pkg::rsp_model_frame follow_up;
       step_pair(RING_FOREIGN_BASE + 48'h71, 16'(two_step), 16'h4000 + 16'(2 * two_step), {
                 3'd0, 1'(port)}, two_step % 3 == 2, sync, follow_up);
-      ring_phy_send(0, port, sync, 12);
+      xg_send_at_phase(port, sync, planned);
       ring_phy_send(0, port, follow_up, $urandom_range(300, 12));
       two_step++;
     end else begin
-      ring_phy_send(0, port, tc_sync(i, i % 3 == 1), 12);
+      xg_send_at_phase(port, tc_sync(i, i % 3 == 1), planned);
       one_step++;
     end
-    #($urandom_range(1300, 700) * 1ns);
+    #($urandom_range(900, 300) * 1ns);
   end
   ring_drain(5us);
   xg_load_stop();
@@ -260,11 +303,7 @@ task automatic tc_xg_phase_run(int syncs, int held);
       rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
           phy.delivered[i]
       );
-      int bin;
-      if (!frame.is_ptp_event()) continue;
-      bin = int'($floor(xg_round_phase(0, frame.sfd_time) / (XG_ROUND / 1ns) * XG_PHASE_BINS));
-      if (bin >= XG_PHASE_BINS) bin = XG_PHASE_BINS - 1;
-      hits[bin]++;
+      if (frame.is_ptp_event()) hits[xg_phase_bin(0, frame.sfd_time)]++;
     end
   end
   foreach (hits[i]) hit_count += hits[i] > 0;
@@ -276,7 +315,7 @@ task automatic tc_xg_phase_run(int syncs, int held);
                     ));
   rsp_tb_env::check(rx_share > 0.9, $sformatf(
                     "port 4 received at %0.3f of line rate under the flood", rx_share));
-  tc_report(one_step, two_step);
+  tc_report(2 * one_step, 2 * two_step);
   xg_tc_report(one_step + two_step, one_step + two_step, 0);
 endtask
 
