@@ -1589,7 +1589,7 @@ Assumptions
 Reconfiguration run
 -------------------
 
-The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the ten seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each (the last two with QuadBox changes), in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
+The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each, in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. Seeds 11 to 20 keep port 4 on GMII, and seeds 21 to 24 run with ``+reconfig_xg=1``, which puts port 4 of every node on its XGMII. Seeds 19, 20 and 24 add QuadBox changes. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2, and with seed 3 and ``+reconfig_xg=1``. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
 
 Topology and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1930,6 +1930,102 @@ Assumptions
 - A copy queued for a port is taken to leave as it was decided whatever the port adopts later, unless the new set takes the port out. The specification says so for the frame's own handling and for the flush, not in as many words for a queued copy whose port changes its mode or node address.
 - Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
 
+PTP across the 10 Gb/s interlink
+--------------------------------
+
+These tests run port 4 on its XGMII and live in ``dv/tb/tests/xg_ptp_tests.svh`` and ``dv/tb/tests/xg_link_tests.svh``. Each switch is brought up as ``ring_start`` does, with ``XG_CTRL.ATTACH`` set between the init phase and the first commit, and the model times port 4 at 0.8 ns a byte. The XGMII PHY model stands in for the 10 Gb/s network behind port 4, and the PTP peer model can answer behind it. Its responses start in lane 0 of the word after a receive edge, so the peer knows the edge and lane at which the switch samples the SFD.
+
+The interlink drops every frame in HSR node mode, so every test that needs frames through port 4 makes pair 0 an HSR-SAN RedBox. The load on port 4 is built as follows:
+
+- Two proxy nodes behind port 4 are learned first, and frames between them fill the receive side at line rate, 60 % of them 64 to 69 bytes long with FCS (the worst length for the buffer slots), 30 % up to 404 bytes and 10 % up to 1,518 bytes. The RedBox takes them into the buffer and sends them nowhere.
+- The host sends to port 4 alone (``TDEST`` 12) as fast as ``s_axis`` takes frames, and ring frames add to that.
+
+The transmit side of port 4 cannot reach line rate from one switch, because the host gives at most 400 MB/s and the two ring ports of pair 0 at most 250 MB/s together, about half of 10 Gb/s. Each run prints the busy share of both directions of port 4 (preamble and a 12-byte gap counted with every frame) and fails when the receive side fell below 90 %.
+
+Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``TRUNCATED``, ``DROP_FULL`` and ``DROP_CREDIT`` to be zero on every port, and every frame on every transmit line to end with a good FCS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI form (full form)
+     - What it checks
+     - Source
+   * - ``tc_xg_phase``
+     - ``+syncs=160 +held=8`` (600 and 24)
+     - One-step and two-step Syncs cross from port 0 to port 1 and back by cut-through while port 4 runs under the load above. The receive clocks of ports 0 and 1 are 100 ppm off the core clock in opposite senses, so their edges drift 0.1 ns per µs through the 16-cycle round (40 ns). Each Sync starts at whichever of the next five receive edges puts its SFD into the 0.5 ns bin of the round hit least so far, counted from the core clock edge that released reset. The run fails unless every one of the 80 bins holds a Sync SFD, every Sync leaves both the other ring port and port 4 with its correctionField within ±5 ns of the model's residence time, and nothing underruns.
+     - DR14
+   * - ``tc_xg_check``, ``tc_accuracy_xg``
+     - 300 (10,000)
+     - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to the ring and to port 4 come in between. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
+     - Transparent clock across the 10 Gb/s interlink
+   * - ``latency_xg_idle_quick``, ``latency_xg_idle``
+     - every 97th size (every size)
+     - The sweep of ``latency_idle`` from 64 to 1,522 bytes on ports 0 to 1 and 2 to 3, and one-step Syncs the other way, while port 4 runs under the load above. Every cut-through copy must be under 1 µs SFD to SFD.
+     - Cut-through latency with port 4 at 10 Gb/s
+   * - ``latency_xg_load_quick``, ``latency_xg_load``
+     - 12 ring frames (200)
+     - The run of ``latency_load``, with host frames to port 4 alone between the maximum-size host frames to the ring and the receive side of port 4 at line rate. A ring frame may wait behind one maximum-size local frame and no longer.
+     - Ring frame under local load with port 4 at 10 Gb/s
+   * - ``pdelay_xg``, ``pdelay_xg_two_step``
+     - as the full form
+     - Peer delay on port 4 against a one-step (two-step) peer behind the XGMII, with a cable of 5 to 200 ns and the XGMII clocks at +100 and -100 ppm. The peer also sends requests every 9 µs. After 14 intervals of 20 µs the link delay is valid and within ±2.5 ns (±3 ns for the two-step peer) of the cable. Every response of the switch carries its turnaround within ±2.5 ns of the wire times, and the counters equal what crossed the wire.
+     - Peer delay on the 10 Gb/s link
+   * - ``xg_fault``
+     - ``+long_us=40`` (300)
+     - Described below.
+     - DR17
+   * - ``reconfig_short`` seed 3, ``reconfig_run`` seeds 21 to 24
+     - 10 changes (125 each)
+     - The reconfiguration run with ``+reconfig_xg=1``: port 4 of every node is on its XGMII, and the SAN frames of a RedBox come in at 10 Gb/s. Seed 24 adds the QuadBox changes.
+     - Reconfiguration with port 4 at 10 Gb/s
+
+Link faults
+~~~~~~~~~~~
+
+``xg_fault`` runs one switch with pair 0 as an HSR-SAN RedBox, peer delay on port 4 every 50 µs against a one-step peer behind the XGMII, ``IRQ_MASK`` enabling ``LINK_FAULT`` alone, and ring Syncs and host frames queued for port 4 throughout. The faults come in this order, each once the state is back to OK:
+
+- 3 local fault sequences, which make no fault, and 12 remote fault sequences 40 idle columns apart, which make one,
+- a local and a remote fault of 7 columns between frames,
+- a long local and a long remote fault that start 200 ns into a 1,514-byte frame on the transmit lines,
+- a local and a remote fault of 12 µs that start 400 ns into a 1,500-byte frame on the receive lines,
+- a long local fault between frames,
+- 20 µs of local fault followed at once by 20 µs of remote fault.
+
+For each fault the test checks ``XG_STATUS`` inside and after it, one count in ``XG_LOCAL_FAULTS`` or ``XG_REMOTE_FAULTS``, ``IRQ_STATUS.LINK_FAULT`` and the ``irq`` pin at entry and at exit (cleared by its W1C write each time), one ``RX_GMII_ERR`` for a received frame cut by the fault, and that a host frame queued after the fault leaves port 4 within 30 µs. Inside a long fault, from 2 µs after its start to 2 µs before its end, the transmit lines must carry a remote fault sequence in every column while local fault is received, idle in every word while remote fault is received, and no start in either case. At the end every frame handed to port 4 (the ring Syncs, the host frames to port 4 and the Pdelay frames the switch sent there) must have left it whole or been drained: ``TX_FRAMES`` equals the good frames on the wire, ``XG_TX_DRAINED`` equals the rest, and at most the two frames cut by a fault are seen on the wire without a terminate. Every Sync that left port 4 is held to its wire residence time within ±5 ns, and the link delay of port 4 is within ±2.5 ns of the cable.
+
+Measurements
+~~~~~~~~~~~~
+
+``make latency`` runs ``latency_xg_idle`` and ``latency_xg_load`` with the other latency runs, ``make tc-accuracy`` runs ``tc_accuracy_xg``, and ``make reconfig`` runs seeds 21 to 24 with the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Result
+   * - ``latency_xg_idle``
+     - under 1 µs for every size, with and without VLAN, port 4 at 10 Gb/s
+     - not run yet on RTL with the XGMII MAC
+   * - ``latency_xg_load``
+     - under 1 µs plus one maximum-size local frame (13,384 ns)
+     - not run yet on RTL with the XGMII MAC
+   * - ``tc_accuracy_xg``
+     - within ±5 ns in both directions through port 4, at ±100 ppm
+     - not run yet on RTL with the XGMII MAC
+
+Assumptions
+~~~~~~~~~~~
+
+The specification leaves these points open to the tests above:
+
+- The link-fault state follows four sequences "within 128 columns". The state diagram of IEEE 802.3 clause 46 restarts its column count at every sequence instead, so four sequences with gaps under 128 columns are enough there. The test uses only runs that both readings decide alike.
+- The time the receive link-fault state and the transmitter take to follow the line is not given. The test reads ``XG_STATUS`` 150 ns into a fault of 7 columns, and leaves 2 µs at each end of a long fault out of the check of the transmit lines.
+- A fault of 7 columns changes the state twice between two reads, so the test expects ``LINK_FAULT`` set once for both changes.
+- "No frame waits for a timeout" is read as: a frame queued for port 4 after a fault leaves within 30 µs, which is more than the queue ahead of it needs at 10 Gb/s.
+- A Pdelay_Req drained by a fault gets no answer, so ``PD_RESP_MISSED`` is not checked in ``xg_fault``.
+
 Continuous integration
 ----------------------
 
@@ -1988,6 +2084,12 @@ CI runs the longest tests in a shorter form. Such a test takes a frame, round or
    * - ``dup_close_copies``
      - ``+frames=4``
      - 4 frames, with the copies 0 and 2 ns apart (8 frames, 0 to 6 ns)
+   * - ``tc_xg_phase``
+     - ``+syncs=160 +held=8``
+     - 160 one-step and 8 two-step Syncs over about 160 µs, which covers every phase bin of the round (600 and 24)
+   * - ``xg_fault``
+     - ``+long_us=40``
+     - the three long faults last 40 µs (300 µs)
    * - ``commit_every_rx_cycle``, ``commit_rx_other_copy``, ``commit_every_tx_cycle``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``
      - ``+stride=4``
      - a commit at every fourth cycle of the span (every cycle), so the switch to the old set is found to within four cycles
