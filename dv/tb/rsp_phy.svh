@@ -69,6 +69,11 @@ virtual class rsp_phy;
     return held_at == $realtime ? held_queued : queued;
   endfunction
 
+  // Nothing queued or still on the receive lines, so a frame queued now starts at the next edge
+  virtual function bit settled_idle();
+    return settled_queued() == 0;
+  endfunction
+
   function bit settled_sending();
     return held_at == $realtime ? held_sending : sending;
   endfunction

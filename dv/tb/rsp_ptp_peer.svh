@@ -155,10 +155,10 @@ class rsp_ptp_peer;
     // nothing else is queued on the port
     line.get();
     forever begin
-      while (port_phy.settled_queued() != 0) #8ns;
+      while (!port_phy.settled_idle()) #8ns;
       if ($realtime < wanted + cable - 10 * period) #(wanted + cable - 10 * period - $realtime);
       port_phy.rx_cycles(1);
-      if (port_phy.settled_queued() == 0) break;
+      if (port_phy.settled_idle()) break;
     end
     start_edge = $realtime;
     sfd_at = start_edge + port_phy.sfd_after_edge();

@@ -174,6 +174,12 @@ class rsp_xgmii_phy extends rsp_phy;
     return rx_period() + 7 * LaneTime;
   endfunction
 
+  // The count of queued frames falls at the terminate, before the gap behind it has passed
+  virtual function bit settled_idle();
+    return settled_queued() == 0 && current == null && gap_left == 0 && filler.size() == 0 &&
+        !fault_running();
+  endfunction
+
   // Sequence ordered sets are on the receive lines, or about to be
   function bit fault_running();
     return fault_item != null || urgent != null;
