@@ -66,13 +66,18 @@ task automatic xg_expect_no_irq(int node, string label);
                     "%s: IRQ_STATUS.LINK_FAULT set with no change of the link-fault state", label));
 endtask
 
-// Waits until port 4 is `into` into a frame on its transmit lines.
+// Waits until port 4 has sent data words without a break for `into`, which only a long frame
+// does, so that a fault started now cuts it.
 task automatic xg_wait_tx_frame(int node, realtime into, realtime limit = 200us);
   rsp_xgmii_phy phy = xg_phy(node);
   realtime give_up = $realtime + limit;
-  do phy.tx_cycles(1); while (phy.vif.txc === 8'hFF && $realtime < give_up);
-  rsp_tb_env::check($realtime < give_up, "no frame on the XGMII transmit lines to cut");
-  #(into);
+  realtime data_since = -1.0;
+  while ($realtime < give_up && (data_since < 0 || $realtime - data_since < into)) begin
+    phy.tx_cycles(1);
+    if (phy.vif.txc !== 8'h00) data_since = -1.0;
+    else if (data_since < 0) data_since = $realtime;
+  end
+  rsp_tb_env::check($realtime < give_up, "no long frame on the XGMII transmit lines to cut");
 endtask
 
 // A host frame to port 4 alone, counted as handed to it
@@ -410,9 +415,9 @@ task automatic xg_fault_run(int long_us);
   xg_peer.cable = XG_PEER_CABLE;
   xg_peer.start();
   pd_configure(0, XG_PD_INTERVAL_US, 2, 3);
+  xg_fault_counts(0, first);
   rsp_tb_env::apb(0).write_ok(REG_PD_CTRL, 32'(1) << XGMII_PORT);
   #(4 * XG_PD_INTERVAL_US * 1us);
-  xg_fault_counts(0, first);
 
   xg_traffic_on = 1'b1;
   fork
@@ -429,9 +434,13 @@ task automatic xg_fault_run(int long_us);
   xg_fault_case(0, rsp_xgmii_phy::LocalFault, "between frames", long_fault);
   xg_fault_swap(0);
   #(4 * XG_PD_INTERVAL_US * 1us);
+  pd_valid(0, XGMII_PORT, valid);
+  rsp_tb_env::check(valid, "link delay of port 4 not valid again after the faults");
+  pd_check_delay(0, XGMII_PORT, XG_PEER_CABLE, PD_BOUND, 2, delay);
   xg_traffic_on = 1'b0;
-  ring_drain(20us);
+  pd_wind_down(0);
   #(2 * XG_PD_INTERVAL_US * 1us);
+  ring_drain(20us);
   rsp_tb_env::apb(0).write_ok(REG_PD_CTRL, 32'h0);
   #(2 * XG_PD_INTERVAL_US * 1us);
   xg_fault_counts(0, last);
@@ -456,9 +465,9 @@ task automatic xg_fault_run(int long_us);
                     handed,
                     sent_good
                     ));
-  rsp_tb_env::check(cut <= 2 && cut <= last.drained - first.drained, $sformatf(
-                    "%0d frames cut on the wire, at most one for each fault into a sent frame", cut
-                    ));
+  rsp_tb_env::check(
+      cut == 2, $sformatf(
+      "%0d frames cut on the wire, one for each of the two faults into a sent frame", cut));
   rsp_tb_env::check(last.drained - first.drained >= 2, "the long faults drained no frame");
 
   // PTP after the faults
@@ -467,7 +476,6 @@ task automatic xg_fault_run(int long_us);
                     "only %0d Syncs checked on port 4", syncs_checked));
   pd_valid(0, XGMII_PORT, valid);
   rsp_tb_env::check(!valid, "link delay of port 4 still valid with peer delay off");
-  pd_check_delay(0, XGMII_PORT, XG_PEER_CABLE, PD_BOUND, 2, delay);
   rsp_tb_env::check(xg_peer.errors == 0, $sformatf("the peer model found %0d errors", xg_peer.errors
                     ));
   xg_check_clean(0, 1'b0);
