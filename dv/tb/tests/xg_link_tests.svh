@@ -478,7 +478,7 @@ task automatic xg_fault_run(int long_us);
   rsp_tb_env::check(!valid, "link delay of port 4 still valid with peer delay off");
   rsp_tb_env::check(xg_peer.errors == 0, $sformatf("the peer model found %0d errors", xg_peer.errors
                     ));
-  xg_check_clean(0, 1'b0);
+  xg_ptp_check_clean(0, 1'b0);
 endtask
 
 task automatic test_xg_fault();

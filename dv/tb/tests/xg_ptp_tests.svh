@@ -187,7 +187,7 @@ localparam int XG_LOSS_COUNTERS[7] = '{
 
 // Nothing admitted may be lost and no port may have underrun, and every frame left with a good FCS, on port 4 too
 // unless faults may have cut frames there.
-task automatic xg_check_clean(int node, bit port4_whole = 1'b1);
+task automatic xg_ptp_check_clean(int node, bit port4_whole = 1'b1);
   longint count;
   int bad = 0;
   rsp_gmii_phy phy;
@@ -294,7 +294,7 @@ task automatic tc_xg_phase_run(int syncs, int held);
   xg_load_share(0, from, $realtime, rx_share, tx_share);
   ring_drain(20us);
   ring_check();
-  xg_check_clean(0);
+  xg_ptp_check_clean(0);
 
   // Phase of every Sync's SFD on its ingress port
   for (int port = 0; port < 2; port++) begin
@@ -396,7 +396,7 @@ task automatic tc_xg_run(int syncs, int flood_every, int held);
   end
   ring_drain(20us);
   ring_check();
-  xg_check_clean(0);
+  xg_ptp_check_clean(0);
   tc_report(from_ring * 2 + from_xg * 2, two_step * 2);
   xg_tc_report(from_ring, from_ring, from_xg * 2 + two_step * 2);
 endtask
@@ -450,7 +450,7 @@ task automatic latency_xg_sweep(int smallest, int largest, int step, int syncs);
   ring_drain(20us);
   model_board.check_latency = 1'b1;
   ring_check();
-  xg_check_clean(0);
+  xg_ptp_check_clean(0);
   $display("MEASURE latency_xg port 4 rx=%0.3f tx=%0.3f of line rate", rx_share, tx_share);
   rsp_tb_env::check(rx_share > 0.9, $sformatf(
                     "port 4 received at %0.3f of line rate during the sweep", rx_share));
@@ -511,7 +511,7 @@ task automatic latency_xg_load_run(int ring_frames);
   ring_drain();
   model_board.check_latency = 1'b0;
   ring_check();
-  xg_check_clean(0);
+  xg_ptp_check_clean(0);
   $display("MEASURE latency_xg_load port 4 rx=%0.3f tx=%0.3f of line rate", rx_share, tx_share);
   rsp_tb_env::check(rx_share > 0.9, $sformatf(
                     "port 4 received at %0.3f of line rate during the run", rx_share));
