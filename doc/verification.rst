@@ -1953,7 +1953,7 @@ Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCEL
      - Source
    * - ``tc_xg_phase``
      - ``+syncs=160 +held=8`` (600 and 24)
-     - One-step and two-step Syncs cross from port 0 to port 1 and back by cut-through while port 4 runs under the load above. The receive clocks of ports 0 and 1 are 100 ppm off the core clock in opposite senses, so their edges drift 0.1 ns per µs through the 16-cycle round (40 ns). Each Sync starts at whichever of the next five receive edges puts its SFD into the 0.5 ns bin of the round hit least so far, counted from the core clock edge that released reset. The run fails unless every one of the 80 bins holds a Sync SFD, every Sync leaves both the other ring port and port 4 with its correctionField within ±5 ns of the model's residence time, and nothing underruns.
+     - One-step and two-step Syncs cross from port 0 to port 1 and back by cut-through while port 4 runs under the load above and ring frames cross pair 1 at line rate both ways, so that only port 5 leaves its buffer slots idle. The receive clocks of ports 0 and 1 are 100 ppm off the core clock in opposite senses, so their edges drift 0.1 ns per µs through the 16-cycle round (40 ns). Each Sync starts at whichever of the next five receive edges puts its SFD into the 0.5 ns bin of the round hit least so far, counted from the core clock edge that released reset. The run fails unless every one of the 80 bins holds a Sync SFD, every Sync leaves both the other ring port and port 4 with its correctionField within ±5 ns of the model's residence time, and nothing underruns.
      - DR14
    * - ``tc_xg_check``, ``tc_accuracy_xg``
      - 300 (10,000)

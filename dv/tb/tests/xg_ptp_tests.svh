@@ -138,7 +138,7 @@ endtask
 
 // Pair 0 of the node becomes an HSR-SAN RedBox, its proxies are learned and both floods run
 // until xg_load_stop.
-task automatic xg_load_start(int node, bit transmit = 1'b1);
+task automatic xg_load_start(int node, bit transmit = 1'b1, bit pair1 = 1'b0);
   redbox_set(node, 0, MODE_HSR_SAN);
   ring_host_gap(node, 0);
   xg_learn_proxies(node);
@@ -150,6 +150,34 @@ task automatic xg_load_start(int node, bit transmit = 1'b1);
     fork
       xg_tx_flood(node);
     join_none
+  if (pair1)
+    fork
+      xg_ring_flood(node, 2);
+      xg_ring_flood(node, 3);
+    join_none
+endtask
+
+// Ring frames through pair 1 at line rate, so that its ports leave no buffer slot idle
+task automatic xg_ring_flood(int node, int port);
+  rsp_gmii_phy phy = rsp_tb_env::phy(node, port);
+  int index = 0;
+  while (xg_load_on) begin
+    if (phy.settled_queued() < 4) begin
+      ring_phy_send(node, port, ring_tagged_frame(
+                    RING_FOREIGN_BASE + 48'h20,
+                    RING_FOREIGN_BASE + 48'h30 + 48'(port),
+                    16'(index),
+                    $urandom_range(
+                        1514, 60
+                    ),
+                    1'b0,
+                    port[0]
+                    ), 12);
+      index++;
+    end else begin
+      #100ns;
+    end
+  end
 endtask
 
 function automatic void xg_load_stop();
@@ -270,7 +298,7 @@ task automatic tc_xg_phase_run(int syncs, int held);
   xg_start(1);
   ring_set_link_delay(0, 0, TC_LINK_DELAY_A);
   ring_set_link_delay(0, 1, TC_LINK_DELAY_B);
-  xg_load_start(0);
+  xg_load_start(0, 1'b1, 1'b1);
   from = $realtime;
 
   for (int i = 0; i < syncs + held; i++) begin
