@@ -317,7 +317,9 @@ task automatic tc_xg_phase_run(int syncs, int held);
     end
     #($urandom_range(900, 300) * 1ns);
   end
-  ring_drain(5us);
+  port_a.wait_idle(1ms);
+  port_b.wait_idle(1ms);
+  #20us;
   xg_load_stop();
   xg_load_share(0, from, $realtime, rx_share, tx_share);
   ring_drain(20us);
