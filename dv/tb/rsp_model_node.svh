@@ -487,6 +487,10 @@ class rsp_model_node;
     rx.hdr_time = frame.sfd_time + hdr_bytes * byte_time[port] + hdr_delay;
     rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * byte_time[port] +
         end_delay;
+
+    // A short frame at 10 Gb/s ends before the fixed header delay has passed, and the switch still
+    // decides its end after its header, so the end is put one core cycle behind the header.
+    if (rx.end_time <= rx.hdr_time) rx.end_time = rx.hdr_time + 2.5ns;
     if (frame.has_hsr() || frame.has_prp()) key_frames[rx.key].push_back(rx);
     port_frames[port].push_back(rx);
     hdr.at   = rx.hdr_time;
