@@ -9,6 +9,7 @@ rtl/fwd/rsp_fwd_proxy_chk.sv
 rtl/host/rsp_host_chk.sv
 rtl/pdelay/rsp_pdelay_chk.sv
 rtl/mac/rsp_mac_chk.sv
+rtl/xmac/rsp_xmac_chk.sv
 rtl/queue/rsp_queue_chk.sv
 rtl/stepconv/rsp_stepconv_chk.sv
 rtl/tagger/rsp_tagger_chk.sv
@@ -18,3 +19,4 @@ rtl/servo/rsp_servo_chk.sv
 rtl/bmc/rsp_bmc_chk.sv
 rtl/ptpgen/rsp_ptpgen_chk.sv
 rtl/supgen/rsp_supgen_chk.sv
+rtl/top/rsp_attach_mux_chk.sv
