@@ -2029,7 +2029,7 @@ Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCEL
      - DR14
    * - ``tc_xg_check``, ``tc_accuracy_xg``
      - 300 (10,000)
-     - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to the ring and to port 4 come in between. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
+     - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to each of ports 0, 1 and 4 alone come in between. They take no sequence number, because the order in which a host frame and an interlink Sync decided close together take theirs is not specified. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
      - Transparent clock across the 10 Gb/s interlink
    * - ``latency_xg_idle_quick``, ``latency_xg_idle``
      - every 97th size (every size)

@@ -357,7 +357,9 @@ endtask
 // Pair 0 is an HSR-SAN RedBox with its interlink on the XGMII. Syncs come from the ring on
 // both ring ports and leave on the other ring port and port 4, and Syncs of a master behind port
 // 4 leave on both ring ports. Port clocks are at the edges of their tolerance, and maximum-size
-// host frames to the ring and to port 4 come in between.
+// host frames to each of ports 0, 1 and 4 alone come in between. They take no sequence number,
+// because a host frame and an interlink Sync decided close together may take theirs in either
+// order.
 task automatic tc_xg_run(int syncs, int flood_every, int held);
   int from_ring = 0;
   int from_xg = 0;
@@ -380,7 +382,9 @@ task automatic tc_xg_run(int syncs, int flood_every, int held);
   for (int i = 0; i < syncs; i++) begin
     int pick = $urandom_range(9);
     if (flood_every > 0 && i % flood_every == 0) begin
-      model_probe.host_send(0, ring_data_frame(RING_GROUP, ring_node_addr(0), 1514), 0);
+      for (int port = 0; port < 2; port++)
+      model_probe.host_send(0, ring_data_frame(RING_FOREIGN_BASE + 48'h21, ring_node_addr(0), 1514),
+                            2 + port);
       model_probe.host_send(0, ring_data_frame(XG_PROXY_BASE + 48'h10, ring_node_addr(0), 1514),
                             XG_HOST_PORT4);
     end
