@@ -2012,7 +2012,7 @@ The interlink drops every frame in HSR node mode, so every test that needs frame
 - Two proxy nodes behind port 4 are learned first, and frames between them fill the receive side at line rate, 60 % of them 64 to 69 bytes long with FCS (the worst length for the buffer slots), 30 % up to 404 bytes and 10 % up to 1,518 bytes. The RedBox takes them into the buffer and sends them nowhere.
 - The host sends to port 4 alone (``TDEST`` 12) as fast as ``s_axis`` takes frames, and ring frames add to that.
 
-The transmit side of port 4 cannot reach line rate from one switch, because the host gives at most 400 MB/s and the two ring ports of pair 0 at most 250 MB/s together, about half of 10 Gb/s. Each run prints the busy share of both directions of port 4 (preamble and a 12-byte gap counted with every frame) and fails when the receive side fell below 90 %.
+The host writer takes idle buffer slots after port 4, so the host alone can keep the transmit side of port 4 near line rate while the GMII ports leave their slots idle. Each run prints the busy share of both directions of port 4 (preamble and a 12-byte gap counted with every frame) and fails when the receive side fell below 90 %. The transmit side is printed and not held to a figure, because it depends on the other ports' traffic.
 
 Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``TRUNCATED``, ``DROP_FULL`` and ``DROP_CREDIT`` to be zero on every port, and every frame on every transmit line to end with a good FCS.
 
