@@ -411,7 +411,10 @@ task automatic tc_xg_run(int syncs, int flood_every, int held);
       ring_phy_send(0, port, tc_sync(i, i % 3 == 1), $urandom_range(100, 12));
       from_ring++;
     end
-    if (xphy.settled_queued() > 8) xphy.wait_idle(1ms);
+
+    // Interlink Syncs arrive ten times faster than a ring port sends them, so every Sync is
+    // spaced to keep the ring ports below their line rate and no queue limit is reached.
+    #($urandom_range(1400, 700) * 1ns);
     for (int port = 0; port < 2; port++)
     if (rsp_tb_env::phy(0, port).settled_queued() > 8) rsp_tb_env::phy(0, port).wait_idle(1ms);
   end
