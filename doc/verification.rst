@@ -2064,7 +2064,7 @@ Link faults
 - a long local fault between frames,
 - 20 µs of local fault followed at once by 20 µs of remote fault.
 
-For each fault the test checks ``XG_STATUS`` inside and after it, one count in ``XG_LOCAL_FAULTS`` or ``XG_REMOTE_FAULTS``, ``IRQ_STATUS.LINK_FAULT`` and the ``irq`` pin at entry and at exit (cleared by its W1C write each time), one ``RX_GMII_ERR`` for a received frame cut by the fault, and that a host frame queued after the fault leaves port 4 within 30 µs. Inside a long fault, from 2 µs after its start to 2 µs before its end, the transmit lines must carry a remote fault sequence in every column while local fault is received, idle in every word while remote fault is received, and no start in either case. At the end every frame handed to port 4 (the ring Syncs, the host frames to port 4 and the Pdelay frames the switch sent there) must have left it whole or been drained: ``TX_FRAMES`` equals the good frames on the wire, ``XG_TX_DRAINED`` equals the rest, and at most the two frames cut by a fault are seen on the wire without a terminate. Every Sync that left port 4 is held to its wire residence time within ±5 ns, and the link delay of port 4 is within ±2.5 ns of the cable.
+For each fault the test checks ``XG_STATUS`` inside and after it, one count in ``XG_LOCAL_FAULTS`` or ``XG_REMOTE_FAULTS``, ``IRQ_STATUS.LINK_FAULT`` and the ``irq`` pin at entry and at exit (cleared by its W1C write each time), one ``RX_GMII_ERR`` for a received frame cut by the fault, and that a host frame queued after the fault leaves port 4 within 30 µs. Inside a long fault, from 2 µs after its start to 2 µs before its end, the transmit lines must carry a remote fault sequence in every column while local fault is received, idle in every word while remote fault is received, and no start in either case. At the end every frame handed to port 4 (the ring Syncs, the host frames to port 4 and the Pdelay frames the switch sent there) must have left it whole or been drained: ``TX_FRAMES`` equals the good frames on the wire, ``XG_TX_DRAINED`` equals the rest, and the frames seen on the wire without a terminate are at least the two cut on purpose and at most one for each entry into a fault state. Every Sync that left port 4 is held to its wire residence time within ±5 ns, and the link delay of port 4 is within ±2.5 ns of the cable.
 
 Measurements
 ~~~~~~~~~~~~

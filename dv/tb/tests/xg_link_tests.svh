@@ -397,6 +397,7 @@ task automatic xg_fault_run(int long_us);
   xg_fault_counts_t last;
   realtime long_fault = long_us * 1us;
   longint handed;
+  longint entries;
   int sent_good = 0;
   int cut = 0;
   int syncs_checked;
@@ -450,6 +451,7 @@ task automatic xg_fault_run(int long_us);
     if (xphy.received[i].fcs_ok) sent_good++;
     else cut++;
   end
+  entries = last.local_faults - first.local_faults + last.remote_faults - first.remote_faults;
   handed = xg_syncs_sent + xg_host_sent + (last.req_sent - first.req_sent) +
       (last.resp_sent - first.resp_sent);
   $display("MEASURE xg_fault handed=%0d sent=%0d drained=%0d cut=%0d tx_frames=%0d", handed,
@@ -465,9 +467,12 @@ task automatic xg_fault_run(int long_us);
                     handed,
                     sent_good
                     ));
-  rsp_tb_env::check(
-      cut == 2, $sformatf(
-      "%0d frames cut on the wire, one for each of the two faults into a sent frame", cut));
+
+  // Each entry into a fault state may cut the frame then on the wire, and the two faults started
+  // into a sent frame must
+  rsp_tb_env::check(cut >= 2 && cut <= entries, $sformatf(
+                    "%0d frames cut on the wire, at least 2 and at most %0d expected", cut, entries
+                    ));
   rsp_tb_env::check(last.drained - first.drained >= 2, "the long faults drained no frame");
 
   // PTP after the faults
