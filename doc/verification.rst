@@ -2031,6 +2031,10 @@ Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCEL
      - 300 (10,000)
      - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to each of ports 0, 1 and 4 alone come in between. They take no sequence number, because the order in which a host frame and an interlink Sync decided close together take theirs is not specified. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
      - Transparent clock across the 10 Gb/s interlink
+   * - ``xg_sync_burst``
+     - as the full form
+     - 300 Syncs, half from a master behind port 4 at 10 Gb/s with no spacing and half from the ring ports, with 1,514-byte host frames to ports 0, 1 and 4 alone every 25 Syncs. Queue limits may drop copies here, so the model is not used. Every frame on ports 0 and 1 must have a good FCS, every copy bound for them must have left or been counted in ``DROP_FULL`` there or ``DROP_QUOTA`` of port 4, and every interlink Sync on a ring port must carry its wire residence time within ±5 ns.
+     - Transparent clock and egress under an interlink Sync burst
    * - ``latency_xg_idle_quick``, ``latency_xg_idle``
      - every 97th size (every size)
      - The sweep of ``latency_idle`` from 64 to 1,522 bytes on ports 0 to 1 and 2 to 3, and one-step Syncs the other way, while port 4 runs under the load above. Every cut-through copy must be under 1 µs SFD to SFD.

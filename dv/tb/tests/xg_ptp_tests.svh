@@ -563,3 +563,127 @@ endtask
 task automatic test_latency_xg_load_quick();
   latency_xg_load_run(12);
 endtask
+
+// SYNC BURST FROM THE INTERLINK
+// Syncs of a master behind port 4 come back to back at 10 Gb/s, ten times faster than the ring
+// ports send them, beside ring Syncs crossing from one ring port to the other and bursts of host
+// frames to ports 0, 1 and 4 alone. Queue
+// limits may drop copies, so the model is not used. Every copy that leaves a ring port must have
+// a good FCS and its correctionField within the bound of its wire residence time, and every copy
+// bound for a ring port must have left it or been counted in DROP_FULL there, or dropped whole
+// with DROP_QUOTA of port 4.
+task automatic xg_sync_burst_run(int syncs, int flood_every);
+  rsp_xgmii_phy xphy = xg_phy(0);
+  realtime in_time[int];
+  longint in_corr[int];
+  int bound_for = 0;
+  int seen = 0;
+  int checked = 0;
+  realtime worst = 0;
+  longint drop_full[2];
+  longint drop_quota;
+  rsp_gmii_phy port_a = rsp_tb_env::phy(0, 0);
+  rsp_gmii_phy port_b = rsp_tb_env::phy(0, 1);
+  port_a.rx_ppm = 100.0;
+  port_a.tx_ppm = -100.0;
+  port_b.rx_ppm = -100.0;
+  port_b.tx_ppm = 100.0;
+  xphy.rx_ppm   = -100.0;
+  xphy.tx_ppm   = 100.0;
+  xg_start(1);
+  redbox_set(0, 0, MODE_HSR_SAN);
+  ring_set_link_delay(0, 0, TC_LINK_DELAY_A);
+  ring_set_link_delay(0, 1, TC_LINK_DELAY_B);
+  ring_set_link_delay(0, XGMII_PORT, 64'h0007_2000);  // 7.125 ns
+  ring_host_gap(0, 0);
+  for (int i = 0; i < syncs; i++) begin
+    int pick = $urandom_range(9);
+    if (flood_every > 0 && i % flood_every == 0) begin
+      for (int port = 0; port < 2; port++) begin
+        model_probe.host_send(0, ring_data_frame(RING_FOREIGN_BASE + 48'h21, ring_node_addr(0), 1514
+                              ), 2 + port);
+        bound_for++;
+      end
+      model_probe.host_send(0, ring_data_frame(XG_PROXY_BASE + 48'h10, ring_node_addr(0), 1514),
+                            XG_HOST_PORT4);
+    end
+    if (pick < 5) begin
+      rsp_model_pkg::rsp_model_frame sync = rsp_model_pkg::model_make_sync(
+          XG_GM,
+          16'(i),
+          longint'($urandom_range(
+              100_000
+          )) * 65536 + $urandom_range(
+              65535
+          ),
+          i % 3 == 1,
+          16'hE00A,
+          {
+            48'(i / 8), 32'(i % 8 * 125_000_000)
+          }
+      );
+      sync.pad();
+      xg_send(0, sync, $urandom_range(100, 12));
+      bound_for += 2;
+    end else begin
+      ring_phy_send(0, pick < 8 ? 0 : 1, tc_sync(i, i % 3 == 1), $urandom_range(100, 12));
+      bound_for++;
+    end
+    if (xphy.settled_queued() > 8) xphy.wait_idle(1ms);
+    for (int port = 0; port < 2; port++)
+    if (rsp_tb_env::phy(0, port).settled_queued() > 8) rsp_tb_env::phy(0, port).wait_idle(1ms);
+  end
+  for (int port = 0; port < 2; port++) rsp_tb_env::phy(0, port).wait_idle(1ms);
+  xphy.wait_idle(1ms);
+  ring_drain(20us);
+
+  // Every Sync copy on the ring ports against its arrival on port 4
+  foreach (xphy.delivered[i]) begin
+    rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+        xphy.delivered[i]
+    );
+    if (!frame.is_ptp_event() || frame.src() != XG_GM) continue;
+    in_time[frame.ptp_seq_id()] = frame.sfd_time;
+    in_corr[frame.ptp_seq_id()] = frame.ptp_correction();
+  end
+  for (int port = 0; port < 2; port++) begin
+    rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+    foreach (phy.received[i]) begin
+      rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+          phy.received[i]
+      );
+      real error;
+      int id;
+      rsp_tb_env::check(frame.fcs_ok, $sformatf("port %0d frame %0d left with a bad FCS", port, i));
+      seen++;
+      if (!frame.is_ptp_event() || frame.src() != XG_GM) continue;
+      id = frame.ptp_seq_id();
+      if (!in_time.exists(id)) continue;
+      error = real'(frame.ptp_correction() - in_corr[id] - 64'h0007_2000) / 65536.0 -
+          (frame.sfd_time - in_time[id]) / 1ns;
+      if (error < 0) error = -error;
+      if (error * 1ns > worst) worst = error * 1ns;
+      rsp_tb_env::check(error * 1ns <= TC_LIMIT, $sformatf(
+                        "Sync %0d on port %0d: correctionField off by %0.3f ns", id, port, error));
+      checked++;
+    end
+    ring_counter(0, port, CNT_DROP_FULL, drop_full[port]);
+  end
+  ring_counter(0, XGMII_PORT, CNT_DROP_QUOTA, drop_quota);
+  $display(
+      "WORST tc error xg_burst %0.3f ns over %0d Syncs, %0d copies dropped at full queues, %0d Syncs over the quota",
+      worst / 1ns, checked, drop_full[0] + drop_full[1], drop_quota);
+  rsp_tb_env::check(seen + drop_full[0] + drop_full[1] + 2 * drop_quota == bound_for, $sformatf(
+                    "%0d frames left ports 0 and 1, %0d and %0d dropped at full queues, %0d Syncs over the quota, of %0d bound for them",
+                    seen,
+                    drop_full[0],
+                    drop_full[1],
+                    drop_quota,
+                    bound_for
+                    ));
+  rsp_tb_env::check(checked > 0, "no Sync from port 4 left a ring port");
+endtask
+
+task automatic test_xg_sync_burst();
+  xg_sync_burst_run(test_count("syncs", 300), 25);
+endtask
