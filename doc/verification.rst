@@ -2083,13 +2083,35 @@ Measurements
      - Result
    * - ``latency_xg_idle``
      - under 1 µs for every size, with and without VLAN, port 4 at 10 Gb/s
-     - not run yet on RTL with the XGMII MAC
+     - worst 528 ns (``data``) and 544 ns (``data_vlan``), 1,459 sizes each, 568 ns (``sync``) and 592 ns (``sync_vlan``), 200 Syncs each, with port 4 busy 1.000 of the time receiving and 0.999 sending
    * - ``latency_xg_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
-     - not run yet on RTL with the XGMII MAC
+     - worst 13,096 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each, port 4 busy 1.000 receiving and 0.151 sending
    * - ``tc_accuracy_xg``
      - within ±5 ns in both directions through port 4, at ±100 ppm
-     - not run yet on RTL with the XGMII MAC
+     - worst 2.487 ns over 20,080 copies: 2.455 ns ring to ring (5,010), 2.487 ns ring to port 4 (5,010), 2.464 ns port 4 to ring (10,060), and 2.314 ns over the 80 copies of two-step Syncs held up to 29.3 µs
+
+These figures do not come from a tree of the project. The RTL of the buffer for port 4 at 10 Gb/s was not yet on the tree when they were taken, so each test was run once at seed 1 with ``make test-only`` on a merge of this tree with the buffer branch, in a copy of the sources. They must be taken again on the tree that holds all of the 10 Gb/s RTL. On the same merge the full form of ``tc_xg_phase`` hit all 80 bins with 600 one-step and 24 two-step Syncs, and its worst error was 2.442 ns over 1,248 copies (2.434 ns over the 624 copies to port 4), with port 4 busy 1.000 receiving and 0.884 sending.
+
+On the same merge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``pdelay_xg`` (seed 1)
+     - link delay 84.214 ns against a cable of 83.873 ns, last sample 83.908 ns
+   * - ``pdelay_xg_two_step`` (seed 2)
+     - link delay 117.819 ns against a cable of 117.641 ns, last sample 118.017 ns
+   * - ``xg_fault``, CI form
+     - 421 frames handed to port 4, 238 sent, 183 drained, 2 cut on the wire; 149 Syncs on port 4 within 2.229 ns; link delay 43.821 ns against 43.700 ns
+   * - ``xg_fault``, full form
+     - 1,138 frames handed to port 4, 242 sent, 896 drained, 3 cut on the wire; 150 Syncs on port 4 within 2.225 ns; link delay 43.269 ns against 43.700 ns
+   * - ``reconfig_run`` seeds 21 to 24
+     - 500 changes, 5,859 frames, 7,508 destinations held to the rule, none lost, duplicated or stray, no drop, 181 copies flushed at ports taken out. The interlink of a RedBox was busy 0.080 of its 10 Gb/s line over 2,414 µs of RedBox time, since its traffic is paced by the ring.
+   * - ``xg_sync_burst``
+     - failed on a bound assertion of the design with every check of its own passed (section Failing tests of the known issues)
 
 Assumptions
 ~~~~~~~~~~~
