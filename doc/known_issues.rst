@@ -26,19 +26,15 @@ Failing tests
 
 ``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none.
 
-The tests of the 10 Gb/s interlink fail on this tree, because the XGMII MAC, its attachment to port 4 and the XG registers are not yet on it. ``apb_regs`` fails for the same reason on ``IL0_QUOTA``, ``IL1_QUOTA`` and the XG block, which get ``pslverr``. We also ran them with ``make test-only`` on a merge of this tree with the branches that carry that RTL, which is not a tree of the project. There ``apb_regs``, ``xg_attach``, ``xg_reset_rx``, ``xg_reset_tx``, ``xg_commit_midframe`` and ``redbox_smoke_xg`` passed, and these failed:
+Two RedBox tests with port 4 on the XGMII fail:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Reason
-   * - ``xg_line_rate``
-     - One ring frame of 1,022 bytes left port 4 after 72 bytes with a bad FCS, and ``TX_UNDERRUN`` and ``TX_ERRORED`` of port 4 counted it. The specification says a frame for port 4 at 10 Gb/s never underruns (DR15).
-   * - ``xg_quota_flood``
-     - While port 4 flooded pair 0, port 5 lost 20 of 25 frames to ``DROP_QUOTA`` and the host waited up to 87 µs for ``s_axis_tready``, so the quotas are still shared between local sources (DR16).
    * - ``redbox_san_ring_xg`` and ``redbox_prp_pair_xg``
-     - The model disagrees with the switch on proxy learning and on which LAN copy of a PRP frame is forwarded. The model's decision delays were measured on GMII, so the cause may lie in the model.
+     - The model disagrees with the switch on proxy learning (``PROXY_LEARN_MISS``) and on which LAN copy of a PRP frame is forwarded into the ring. The model's decision delays were measured on GMII, so the cause may lie in the model. Not yet separated.
 
 ``dv/tests/known_issues.txt`` names every test above.
 
