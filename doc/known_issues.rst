@@ -38,7 +38,7 @@ Two RedBox tests with port 4 on the XGMII fail:
 
 ``dv/tests/known_issues.txt`` names every test above.
 
-The PTP tests of the 10 Gb/s interlink also fail on this tree: ``tc_xg_phase``, ``tc_xg_check``, ``tc_accuracy_xg``, ``xg_sync_burst``, ``latency_xg_idle``, ``latency_xg_load`` and their quick forms, ``pdelay_xg``, ``pdelay_xg_two_step``, ``xg_fault``, and the reconfiguration runs with ``+reconfig_xg=1`` (``reconfig_short`` seed 3, ``reconfig_run`` seeds 21 to 24). The buffer changes for port 4 at 10 Gb/s are not on this tree, so frames leave port 4 with a bad FCS. On a merge of this tree with the buffer branch, which is not a tree of the project, every one of them passed except ``xg_sync_burst``:
+One PTP test of the 10 Gb/s interlink fails:
 
 .. list-table::
    :header-rows: 1
@@ -46,9 +46,9 @@ The PTP tests of the 10 Gb/s interlink also fail on this tree: ``tc_xg_phase``, 
    * - Test
      - Reason
    * - ``xg_sync_burst`` (seed 1)
-     - The bound assertion ``a_hold`` of the stream hold check at the input of port 0's tagger fails 52 times in a row from 22,664.75 ns, the second burst of host frames to ports 0, 1 and 4 alone, while Syncs from port 4 at 10 Gb/s and from port 1 queue for port 0. Every check of the test itself passed (300 Syncs, residence within 2.463 ns, no copy lost). A word offered to the tagger and not taken changed before it was taken. The assertion fails on this tree as well, at 22,864.75 ns.
+     - The bound assertion ``a_hold`` of the stream hold check at the input of port 0's tagger fails 52 times in a row from 22,664.75 ns, at the second burst of host frames to ports 0, 1 and 4 alone, while Syncs from port 4 at 10 Gb/s and from port 1 queue for port 0. A word offered to the tagger and not taken changed before it was taken. Every check of the test itself passes (300 Syncs within 2.463 ns of their residence time, no copy lost). The same stimulus with Syncs spaced to the ring's rate (``tc_xg_check``) passes.
 
-``dv/tests/known_issues.txt`` names these tests too.
+``dv/tests/known_issues.txt`` names it.
 
 Weaknesses
 ----------

@@ -2029,7 +2029,7 @@ Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCEL
      - DR14
    * - ``tc_xg_check``, ``tc_accuracy_xg``
      - 300 (10,000)
-     - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to each of ports 0, 1 and 4 alone come in between. They take no sequence number, because the order in which a host frame and an interlink Sync decided close together take theirs is not specified. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
+     - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Syncs are 0.7 to 1.4 µs apart, so the ring ports stay below line rate. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to each of ports 0, 1 and 4 alone come in between. They take no sequence number, because the order in which a host frame and an interlink Sync decided close together take theirs is not specified. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
      - Transparent clock across the 10 Gb/s interlink
    * - ``xg_sync_burst``
      - as the full form
@@ -2091,9 +2091,9 @@ Measurements
      - within ±5 ns in both directions through port 4, at ±100 ppm
      - worst 2.487 ns over 20,080 copies: 2.455 ns ring to ring (5,010), 2.487 ns ring to port 4 (5,010), 2.464 ns port 4 to ring (10,060), and 2.314 ns over the 80 copies of two-step Syncs held up to 29.3 µs
 
-These figures do not come from a tree of the project. The RTL of the buffer for port 4 at 10 Gb/s was not yet on the tree when they were taken, so each test was run once at seed 1 with ``make test-only`` on a merge of this tree with the buffer branch, in a copy of the sources. They must be taken again on the tree that holds all of the 10 Gb/s RTL. On the same merge the full form of ``tc_xg_phase`` hit all 80 bins with 600 one-step and 24 two-step Syncs, and its worst error was 2.442 ns over 1,248 copies (2.434 ns over the 624 copies to port 4), with port 4 busy 1.000 receiving and 0.884 sending.
+Every run passed. The figures come from one run of each at seed 1 on this tree's RTL: ``make latency`` and ``make tc-accuracy`` on two job slots, on a machine shared with other jobs. ``latency_xg_idle`` took 673 s of wall time, ``latency_xg_load`` 161 s and ``tc_accuracy_xg`` 244 s. The full form of ``tc_xg_phase`` (``make test-only ONLY=tc_xg_phase LIST=dv/tests/cases/top_full.txt``) hit all 80 bins with 600 one-step and 24 two-step Syncs, and its worst error was 2.442 ns over 1,248 copies (2.428 ns over the 624 copies to port 4), with port 4 busy 1.000 receiving and 0.884 sending.
 
-On the same merge:
+Other runs on this tree, each once with ``make test-only``:
 
 .. list-table::
    :header-rows: 1
@@ -2105,9 +2105,9 @@ On the same merge:
    * - ``pdelay_xg_two_step`` (seed 2)
      - link delay 117.819 ns against a cable of 117.641 ns, last sample 118.017 ns
    * - ``xg_fault``, CI form
-     - 421 frames handed to port 4, 238 sent, 183 drained, 2 cut on the wire; 149 Syncs on port 4 within 2.229 ns; link delay 43.821 ns against 43.700 ns
+     - Of 421 frames handed to port 4, 238 were sent and 183 drained, 2 of them cut on the wire. The 149 Syncs on port 4 were within 2.229 ns, and the link delay was 43.821 ns against a cable of 43.700 ns.
    * - ``xg_fault``, full form
-     - 1,138 frames handed to port 4, 242 sent, 896 drained, 3 cut on the wire; 150 Syncs on port 4 within 2.225 ns; link delay 43.269 ns against 43.700 ns
+     - Of 1,138 frames handed to port 4, 242 were sent and 896 drained, 3 of them cut on the wire. The 150 Syncs on port 4 were within 2.225 ns, and the link delay was 43.269 ns against a cable of 43.700 ns.
    * - ``reconfig_run`` seeds 21 to 24
      - 500 changes, 5,859 frames, 7,508 destinations held to the rule, none lost, duplicated or stray, no drop, 181 copies flushed at ports taken out. The interlink of a RedBox was busy 0.080 of its 10 Gb/s line over 2,414 µs of RedBox time, since its traffic is paced by the ring.
    * - ``xg_sync_burst``
