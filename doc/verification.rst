@@ -2109,7 +2109,7 @@ Other runs on this tree, each once with ``make test-only``:
    * - ``xg_fault``, full form
      - Of 1,138 frames handed to port 4, 242 were sent and 896 drained, 3 of them cut on the wire. The 150 Syncs on port 4 were within 2.225 ns, and the link delay was 43.269 ns against a cable of 43.700 ns.
    * - ``reconfig_run`` seeds 21 to 24
-     - 500 changes, 5,859 frames, 7,508 destinations held to the rule, none lost, duplicated or stray, no drop, 181 copies flushed at ports taken out. The interlink of a RedBox was busy 0.080 of its 10 Gb/s line over 2,414 µs of RedBox time, since its traffic is paced by the ring.
+     - 500 changes, 5,859 frames and 7,508 destinations held to the rule, none lost, duplicated or stray, no drop, and 181 copies flushed at ports taken out (855 s of wall time on two slots). Pooled over the four runs, the interlink of a RedBox was busy 0.086 of its 10 Gb/s line over 9,575 µs of RedBox time, since the ring paces its traffic.
    * - ``xg_sync_burst``
      - failed on a bound assertion of the design with every check of its own passed (section Failing tests of the known issues)
 
