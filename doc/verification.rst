@@ -301,7 +301,7 @@ The reference model (``rsp_model_pkg``) predicts, for every frame that enters an
 - host frames as the test queued them, timed by the edge at which ``s_axis`` took their last beat,
 - frames on the transmit lines and on ``m_axis`` (with the ingress port of the status beat).
 
-Each node then replays its inputs in time order. A received frame makes a header-time decision (SFD plus its header bytes at 8 ns each plus 250 ns) and an end-time decision (last byte plus 150 ns). The duplicate table keeps the four port states of the specification per key (source, sequence number, and for PTP frames the path identifier). A header-time request grants a ring port only when it is clear and sets it provisional. The good end confirms the grant, marks the arrival port (never for Sync and Announce) and grants deferred and store-and-forward ports that are clear or sent-errored. An errored end turns its provisional ports into sent-errored. A frame is errored when its FCS, its length or its HSR LSDU size is wrong.
+Each node then replays its inputs in time order. A received frame makes a header-time decision (SFD plus its header bytes at 8 ns each, 0.8 ns on the XGMII, plus 250 ns) and an end-time decision (last byte plus 150 ns). The end-time decision is never placed less than one core cycle after the header-time decision, because forwarding takes a port's end record only after its header record (Forwarding decisions note, section Records). Both delays were measured on GMII and are used unchanged on the XGMII, where without that rule a frame of up to about 140 bytes would end before its header and the model would drop it. The duplicate table keeps the four port states of the specification per key (source, sequence number, and for PTP frames the path identifier). A header-time request grants a ring port only when it is clear and sets it provisional. The good end confirms the grant, marks the arrival port (never for Sync and Announce) and grants deferred and store-and-forward ports that are clear or sent-errored. An errored end turns its provisional ports into sent-errored. A frame is errored when its FCS, its length or its HSR LSDU size is wrong.
 
 The exact instants inside the switch are unknown, so when another copy of the same key acts on the same port within 400 ns, the outcome is marked as optional rather than required. Delivery to the host must still happen exactly once. Expected frames carry the HSR tag with the node's next sequence number and the path identifier of the egress port, the LSDU size, padding to 60 bytes on GMII ports, and the tag removed towards the host. A frame that gets a tag or a trailer is padded to 60 bytes first, so its LSDU size counts the padding.
 
@@ -950,7 +950,7 @@ These tests run port 4 on the XGMII at 10 Gb/s. Expected frames come from the fo
      - HSR-SAN RedBox
    * - ``redbox_san_ring_xg``
      - 4
-     - ``redbox_san_ring`` with port 4 of nodes 0 and 2 on XGMII.
+     - ``redbox_san_ring`` with port 4 of node 0 on XGMII. The RedBox of node 2 is pair 1, so its interlink stays on GMII port 5.
      - HSR-SAN RedBox, proxy node table
    * - ``redbox_prp_pair_xg``
      - 4

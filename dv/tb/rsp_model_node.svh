@@ -162,6 +162,7 @@ class rsp_model_node;
   // decision times after the ingress SFD, and the window inside which their order is open
   realtime hdr_delay = 250ns;
   realtime end_delay = 150ns;
+  realtime record_gap = 2.5ns;  // end record at least one core cycle after the header record
   realtime race_window = 400ns;
 
   rsp_model_entry table_entries[string];
@@ -487,6 +488,10 @@ class rsp_model_node;
     rx.hdr_time = frame.sfd_time + hdr_bytes * byte_time[port] + hdr_delay;
     rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * byte_time[port] +
         end_delay;
+
+    // Forwarding takes a port's end record only after its header record. At 0.8 ns a byte the
+    // two delays above would put the end of a short frame ahead of its header.
+    if (rx.end_time < rx.hdr_time + record_gap) rx.end_time = rx.hdr_time + record_gap;
     if (frame.has_hsr() || frame.has_prp()) key_frames[rx.key].push_back(rx);
     port_frames[port].push_back(rx);
     hdr.at   = rx.hdr_time;
