@@ -26,17 +26,7 @@ Failing tests
 
 ``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none.
 
-Two RedBox tests with port 4 on the XGMII fail:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``redbox_san_ring_xg`` and ``redbox_prp_pair_xg``
-     - The model disagrees with the switch on proxy learning (``PROXY_LEARN_MISS``) and on which LAN copy of a PRP frame is forwarded into the ring. The model's decision delays were measured on GMII, so the cause may lie in the model. Not yet separated.
-
-``dv/tests/known_issues.txt`` names every test above.
+``dv/tests/known_issues.txt`` names no test.
 
 Weaknesses
 ----------
@@ -88,6 +78,8 @@ Weaknesses
      - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
+   * - The reference model orders proxy learns against proxy lookups, and the sequence numbers that interlink frames and host frames draw from the node's one counter, by its estimated decision times, without a race window.
+     - The interface specification gives no time from a frame's SFD to its decisions, and the model's delays (250 ns after the header bytes, 150 ns after the last byte) were measured on GMII and are used on the XGMII as well. In ``redbox_prp_pair`` and its XGMII form the LAN B copy of a frame can come round the ring to node 0 close to the time node 0 learns the sender from the LAN A copy, and the model then judges its removal as ``OWN`` exactly. The seeds run so far passed, which does not show that every seed keeps the two apart.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the GMII reset ports into the first synchronizer stages and reports -122 ps on them (``gmii_tx_rst_n[3]`` in ``make synth`` of this tree). Its worst core path is -32.8 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).

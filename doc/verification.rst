@@ -957,6 +957,8 @@ These tests run port 4 on the XGMII at 10 Gb/s. Expected frames come from the fo
      - ``redbox_prp_pair`` with port 4 of nodes 0 and 2 on XGMII.
      - HSR-PRP RedBox
 
+Both RedBox tests of several switches passed in the simulator at seeds 1 to 4 in their CI forms (``make test-only`` with a list of those seeds), and the model matched 280 to 305 frames of ``redbox_san_ring_xg`` and 177 to 184 of ``redbox_prp_pair_xg`` with no disagreement. They had failed before the model kept each frame's end-time decision after its header-time decision (section Reference model).
+
 Assumptions
 ~~~~~~~~~~~
 
