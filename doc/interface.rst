@@ -349,7 +349,7 @@ A frame whose correctionField the transparent clock rewrites (a forwarded or con
 Speed
 ~~~~~
 
-At 10 Gb/s port 4 receives and sends at line rate at every frame length from 64 to 1,522 bytes while the GMII ports run at line rate. A frame for port 4 is passed to its egress path only when the whole frame has been read from the buffer, so it is never sent cut-through and never underruns. A ring frame queued for port 4 waits behind at most one local frame on the wire and one frame already read for port 4.
+At 10 Gb/s port 4 receives and sends at line rate at every frame length from 64 to 1,522 bytes while the GMII ports run at line rate. A frame for port 4 is passed to its egress path only when the whole frame has been read from the buffer, so it is never sent cut-through and never underruns. At 10 Gb/s the egress reader of port 4 takes frames ahead while the frames already read and the transmit FIFO hold at most 184 words together, so that short frames followed by a long one keep line rate. A ring frame queued for port 4 therefore waits behind at most those 184 words and the frame being read, about 2.4 µs, before it is read. The ring-first rule still picks it ahead of every local frame not yet read.
 
 Local quotas
 ------------
