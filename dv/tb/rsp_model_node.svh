@@ -162,6 +162,7 @@ class rsp_model_node;
   // decision times after the ingress SFD, and the window inside which their order is open
   realtime hdr_delay = 250ns;
   realtime end_delay = 150ns;
+  realtime record_gap = 2.5ns;  // end record at least one core cycle after the header record
   realtime race_window = 400ns;
 
   rsp_model_entry table_entries[string];
@@ -488,9 +489,9 @@ class rsp_model_node;
     rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * byte_time[port] +
         end_delay;
 
-    // A short frame at 10 Gb/s ends before the fixed header delay has passed, and the switch still
-    // decides its end after its header, so the end is put one core cycle behind the header.
-    if (rx.end_time <= rx.hdr_time) rx.end_time = rx.hdr_time + 2.5ns;
+    // Forwarding takes a port's end record only after its header record. At 0.8 ns a byte the
+    // two delays above would put the end of a short frame ahead of its header.
+    if (rx.end_time < rx.hdr_time + record_gap) rx.end_time = rx.hdr_time + record_gap;
     if (frame.has_hsr() || frame.has_prp()) key_frames[rx.key].push_back(rx);
     port_frames[port].push_back(rx);
     hdr.at   = rx.hdr_time;
