@@ -73,6 +73,7 @@ module tb;
   int        word_gap_max    [NUM_PORTS];
   int        ready_pct       [NUM_PORTS];
   int        long_pct;
+  bit        one_cell;  // every frame fits its head cell
   int        err_pct;
   int        gen_pct;
   int        ct_pct;
@@ -498,6 +499,8 @@ module tb;
         end else begin
           frame.len = $urandom_range(MIN_FRAME_BYTES, 1518);
         end
+      end else if (one_cell) begin
+        frame.len = $urandom_range(MIN_FRAME_BYTES, 65);
       end else if ($urandom_range(99) < long_pct) begin
         frame.len = $urandom_range(MIN_FRAME_BYTES, MAX_FRAME_BYTES);
       end else begin
@@ -850,6 +853,7 @@ module tb;
     hold_decisions = 0;
     quota_model    = 0;
     long_pct       = 15;
+    one_cell       = 0;
     err_pct        = 5;
     gen_pct        = 20;
     ct_pct         = 60;
@@ -1318,8 +1322,9 @@ module tb;
   endtask
 
   // One quota per local source. Egress is stalled and no frame is released, so
-  // the cells each source holds follow from the frames admitted alone.
-  task automatic phase_quota_source();
+  // the cells each source holds follow from the frames admitted alone. With frames
+  // of one cell each count stops exactly at its quota.
+  task automatic phase_quota_source(bit single);
     int free_cells;
     bit expected_room;
     defaults();
@@ -1328,6 +1333,7 @@ module tb;
     long_pct        = 50;
     gen_pct         = 0;
     err_pct         = 0;
+    one_cell        = single;
     glb.host_quota  = 12'd60;
     glb.il0_quota   = 12'd90;
     glb.il1_quota   = 12'd30;
@@ -1352,6 +1358,11 @@ module tb;
       check(source_cells[i] >= source_quota[i] && source_cells[i] < source_quota[i] + 13,
             $sformatf("quota per source: source %0d holds %0d cells against %0d", i,
                       source_cells[i], source_quota[i]));
+      if (single) begin
+        check(source_cells[i] == source_quota[i], $sformatf(
+              "quota per source: source %0d stopped at %0d one-cell frames against %0d", i,
+              source_cells[i], source_quota[i]));
+      end
     end
     free_cells = NUM_CELLS - NUM_PORTS - source_cells[0] - source_cells[1] - source_cells[2];
     expected_room = source_cells[0] + 13 <= source_quota[0] &&
@@ -1435,7 +1446,8 @@ module tb;
     if (only == "" || only == "reset") phase_reset();
     if (only == "" || only == "fast") phase_fast();
     if (only == "" || only == "fast_egress") phase_fast_egress();
-    if (only == "" || only == "quota_source") phase_quota_source();
+    if (only == "" || only == "quota_source") phase_quota_source(1'b0);
+    if (only == "" || only == "quota_cell") phase_quota_source(1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
