@@ -333,7 +333,7 @@ Proxy node table
 Configuration changes
   A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled. The one exception is a QuadBox commit during traffic, for which the test also hands the model the end of the ``COMMIT`` write (``quadbox.add_commit``). A ring port may hold either set from the time handed to ``commit_at``, just before the write, until 400 ns after the modelled end of the frame it was receiving at the write, or 400 ns after the write when it was idle. A frame whose SFD comes up to 400 ns after the write counts as received at the write, to cover the receive pipeline.
 
-  A ring frame of the box meets the commit when its SFD comes before the last ring port has taken the new set and its end, with 400 ns for a decision, comes after the time handed to ``commit_at``. Its copies are decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass. Every later copy of the same key is optional as well, since the model does not know which set the earlier copy took and so which ports it marked. Outside these windows ring frames follow the applied set, and a commit that changes the membership starts a new epoch in the model, in which each key may leave each port once more.
+  A ring frame of the box meets the commit when its SFD comes before the last ring port has taken the new set and its end, with 400 ns for a decision, comes after the time handed to ``commit_at``. Its copies are decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass. Every later copy of the same key is optional as well, since the model does not know which set the earlier copy took and so which ports it marked. This holds also for a copy that crossed into the other ring during a commit that parts the box and comes back round that ring after it. That copy is decided under an HSR node set, in a domain and epoch that the earlier copies may or may not have marked, so its copies to the host and to the other port of its pair are optional. Outside these windows ring frames follow the applied set, and a commit that changes the membership starts a new epoch in the model, in which each key may leave each port once more.
 
   Host frames of the box are held to the windows of the ports they use. A host frame makes its pair a QuadBox pair when port A may hold a QuadBox set at any time from its first beat to 400 ns after its last beat, because the specification does not say at which point of the frame the set is read. Its copies into the other ring then go to the ports that may hold a QuadBox set at the decision, and they are required only when port A and that port are QuadBox ports under the old set and the new one alike. Outside these windows the copies into the other ring are required or absent as the applied set says.
 

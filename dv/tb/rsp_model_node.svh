@@ -625,6 +625,11 @@ class rsp_model_node;
       quadbox.header(rx);
       return;
     end
+
+    // A QuadBox that parted may have let an earlier copy of the key cross under either set, and
+    // that copy marked a domain and epoch the model cannot tell. A copy that comes back round the
+    // other ring after the commit, under an HSR node set, is therefore open at every destination.
+    rx.flux = quadbox.key_met_flux(rx);
     rx.use_table = 1'b1;
     sole = frame.dst() == rx.node_addr;
     to_proxy = is_redbox && !frame.is_group() && proxied(pair, frame.dst(), rx.hdr_time);
@@ -656,7 +661,7 @@ class rsp_model_node;
   function void grant_header(rsp_model_rx rx);
     rsp_model_entry ent = entry(rx.key, domain_of(rx));
     int port = rx.ring_out;
-    bit unsure = (rx.hdr_time - ent.changed[port]) < race_window || near_other(
+    bit unsure = rx.flux || (rx.hdr_time - ent.changed[port]) < race_window || near_other(
         rx, rx.hdr_time, port
     );
     case (ent.state[port])
@@ -757,7 +762,7 @@ class rsp_model_node;
     for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin
       bit unsure;
       if (!late[p]) continue;
-      unsure = rx.unsure[p] || (rx.end_time - ent.changed[p]) < race_window ||
+      unsure = rx.flux || rx.unsure[p] || (rx.end_time - ent.changed[p]) < race_window ||
           near_other(rx, rx.end_time, p);
       if (ent.state[p] inside {rsp_pkg::PST_CLEAR, rsp_pkg::PST_ERR}) begin
         ent.set(p, rsp_pkg::PST_FIRM, rx.end_time);
