@@ -292,6 +292,8 @@ Egress actions
 
 A job carries three formats: ``fmt_gmii`` for ring ports, ``fmt_link`` for interlinks and ``fmt_host``. Priority is the VLAN PCP, or the ingress port's default priority for untagged frames. ``ptp_event`` is set on GMII copies of a one-step Sync, of a generator Sync (one- or two-step) and of a converted Sync, and ``ptp_convert`` on GMII copies of a converted Sync. An inserted tag's path is the egress port's network identifier and its ring side (0 on A), unless ``path_fixed`` gives the path of an HSR-PRP interlink. An appended trailer's LAN is the egress port's ``lan``. ``seq`` is the node's number when ``node_seq`` is set, and otherwise the number of the frame's tag or trailer.
 
+A cut-through copy takes ``seq`` from its own header record, although ``FMT_ASIS`` never uses it. The header-time job used to keep ``seq`` from the port's frame context, which still held the previous frame's number and, for the first frame of a port after reset, was never written. The unknown number travelled with the action through the queue to the reader, and when such a copy waited at a busy tagger, the hold check at the tagger's input could not compare the action with itself and fired on every cycle of the wait (top-level test ``xg_sync_burst``, port 0). The word and the action were held correctly throughout. The copy now carries a defined value, so the check sees a stable action.
+
 Credits, grants and copies
 --------------------------
 
@@ -394,6 +396,8 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
 
    * - Test
      - What it checks
+   * - ``header_seq``
+     - two cut-through frames from port 0, the first of them the first frame of the port after reset: every header-time copy carries the frame's own sequence number, neither an unknown value nor the previous frame's
    * - ``candidates``
      - eleven frame kinds (group, unicast, for the node, own, untagged group and unicast, Sync, Announce, Follow_Up, Pdelay_Req, supervision) from each ring port: destinations at the header and at the end, one copy per port, cut-through actions, ``ptp_event`` on Sync copies, the host format, ``unique_rx``, ``own_rx`` and ``sup_rx``
    * - ``other_ring_mode``
@@ -425,7 +429,7 @@ The QuadBox rules are checked by the unit testbench in ``dv/unit/fwd``, which co
    * - ``random``
      - 400 keys, each with one to four copies on distinct ring ports, headers and ends in random order, one copy in five errored, ports and the host without credit at random, cut-through on or off, group, unicast, node and Sync frames. A model of the port states in the testbench predicts every copy of every key and the ``unique_rx``, ``dup_rx``, ``err_rx`` and ``drop_credit`` counts after each key. When two waiting decisions of one key want the same port at one wake, either may take it, and such a key is checked for its totals per port only.
 
-All fifteen pass in the simulator with the checkers of forwarding and the table bound. The first fourteen also pass in Verilator (``--binary --timing --assert``, random initial state), and ``learn_sets`` has not been run there yet. In ``random`` 370 keys were checked in full, 30 for their totals, and 82 made a decision wait in the simulator, and 374, 26 and 83 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record in both simulators. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
+All sixteen pass in the simulator with the checkers of forwarding and the table bound (``make test-only ONLY=unit_fwd``), and in Verilator (``--binary --timing --assert``, random initial state, ``make test-unit-verilator ONLY=unit_fwd``). Against the rules before the fix of the header-time ``seq``, ``header_seq`` fails with unknown numbers on the first frame and the first frame's number on the second. In ``random`` 370 keys were checked in full, 30 for their totals, and 82 made a decision wait in the simulator, and 374, 26 and 83 in Verilator, whose random sequence differs. Against the forwarding unit of the tree before the QuadBox rules ten of them fail. In ``ends_together`` the last end-time copy of a frame was queued at most 17 cycles after its end record in both simulators. Faults put into copies of the unit are all caught: an issue stage that holds an end-time job behind another until a later record arrives (``ends_together`` and eight other tests), no header-time grant count (``hdr_unique``, seven tests fail), no header-time credit (``hdr_credit``, six), no deferred count of a parked decision (``wait`` and ``random``), no count kept for the retry (``wait`` and ``random``), and the mode of the wrong port read for port B of the other ring (``other_ring_mode``).
 
 At the top level ``quadbox_smoke`` runs one switch with every GMII port in QuadBox mode and compares every frame that leaves a port with bytes it builds from the frame formats of the interface specification. It sends a 1,486-byte group frame from ring 1 (the other ring 1 port and both ring 2 ports get it with its tag unchanged, each within 1 µs SFD to SFD, the host once) and its second copy (nowhere), a unicast from port 1 and the same frame back round ring 2 (discarded), a ring 2 frame for the node, an untagged group frame, an own frame, a host frame for pair 1 (ring 2 only, tagged with the node's first number), frames on both interlinks (dropped), a one-step Sync from port 0 (correctionField of each of the three copies within 5 ns of the SFD-to-SFD time plus ``LINK_DELAY``, every other byte unchanged), a two-step Sync with its Follow_Up on port 1 (converted copies to ports 0, 2 and 3, the Follow_Up nowhere) and one supervision round of both pairs (each pair's own frame on its own ring only). It also checks ``UNIQUE``, ``DUPLICATE``, ``OWN``, ``ERRORED``, ``DROP_CREDIT``, ``SUP_SENT0`` and ``SUP_SENT1``. The forwarding unit of the tree before the QuadBox rules fails it at the ring 2 copies, and the supervision generator before QuadBox supervision fails its supervision round.
 

@@ -288,6 +288,7 @@ module rsp_fwd_rules
       job.arrival_set = quad_in;
       job.cand = frame_next.hdr_cut ? hdr_cand : '0;
       job.prio = frame_next.prio;
+      job.seq = frame_next.key.seq;
       job.cut_through = 1'b1;
       job.ptp_event = frame_next.ptp_event;
       job.len = '0;

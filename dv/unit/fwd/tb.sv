@@ -656,6 +656,41 @@ module tb;
     end_test(start);
   endtask
 
+  // Copies cut through at the header carry the frame's own sequence number. It runs first, so
+  // the context of port 0 is still unwritten for the first frame.
+  function automatic void check_header_seq(frame_d f);
+    check(copies_of(f.handle) != 0, $sformatf("handle %0d cut through nowhere", f.handle));
+    foreach (enqueued[i]) begin
+      if (enqueued[i].handle == f.handle) begin
+        check(enqueued[i].action.seq === f.seq, $sformatf(
+              "copy of handle %0d to port %0d carries sequence %h, expected %h", f.handle,
+              enqueued[i].egress, enqueued[i].action.seq, f.seq));
+      end
+    end
+  endfunction
+
+  task automatic test_header_seq();
+    int     start;
+    frame_d a;
+    frame_d b;
+    start_test("header_seq", start);
+
+    a = ring_frame(0, 8, GROUP, 16'h1234);
+    put_header(a);
+    settle();
+    check_header_seq(a);
+    put_end(a, 1'b0);
+    settle();
+
+    b = ring_frame(0, 9, GROUP, 16'h0042);
+    put_header(b);
+    settle();
+    check_header_seq(b);
+    put_end(b, 1'b0);
+    settle();
+    end_test(start);
+  endtask
+
   // Two good copies from both ring 1 ports meet. The later one finds port 0 marked by the first
   // copy's header, is held for it, and gets nothing once the first copy ends good.
   task automatic test_copies_meet();
@@ -1410,6 +1445,7 @@ module tb;
   initial begin
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
+    test_header_seq();
     test_candidates();
     test_other_ring_mode();
     test_store_forward();
