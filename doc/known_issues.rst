@@ -26,17 +26,6 @@ Failing tests
 
 ``make pnr-top`` fails on the whole top, as listed above, on the router's count of 14 violations in its route log. Its route DRC report holds none.
 
-One PTP test of the 10 Gb/s interlink fails:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``xg_sync_burst`` (seed 1)
-     - The bound assertion ``a_hold`` of the stream hold check at the input of port 0's tagger fails 52 times in a row from 22,664.75 ns, at the second burst of host frames to ports 0, 1 and 4 alone, while Syncs from port 4 at 10 Gb/s and from port 1 queue for port 0. A word offered to the tagger and not taken changed before it was taken. Every check of the test itself passes (300 Syncs within 2.463 ns of their residence time, no copy lost). The same stimulus with Syncs spaced to the ring's rate (``tc_xg_check``) passes.
-
-``dv/tests/known_issues.txt`` names it.
 
 Weaknesses
 ----------

@@ -2113,7 +2113,7 @@ Other runs on this tree, each once with ``make test-only``:
    * - ``reconfig_run`` seeds 21 to 24
      - 500 changes, 5,859 frames and 7,508 destinations held to the rule, none lost, duplicated or stray, no drop, and 181 copies flushed at ports taken out (855 s of wall time on two slots). Pooled over the four runs, the interlink of a RedBox was busy 0.086 of its 10 Gb/s line over 9,575 µs of RedBox time, since the ring paces its traffic.
    * - ``xg_sync_burst``
-     - failed on a bound assertion of the design with every check of its own passed (section Failing tests of the known issues)
+     - passes, worst error 2.463 ns over 300 Syncs, no copy dropped at a full queue and no Sync over the quota. It had failed on the hold check at port 0's tagger input until cut-through copies carried their own sequence number (Forwarding decisions, section Egress actions).
 
 Assumptions
 ~~~~~~~~~~~
