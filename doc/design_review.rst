@@ -107,3 +107,38 @@ The architecture was reviewed before design work by readers who had no part in i
      - major
      - The table request of a held Sync is made when its Follow_Up releases it, with the set and epoch saved with the frame.
      - ``step_lost_follow_up`` in HSR node mode, with the host in place of the interlink, ``step_interlink_lost`` (a RedBox whose ring Sync loses its Follow_Up on one side sends the other side's copy to the interlink once, and a Sync from the interlink that loses its Follow_Up takes no number and leaves no state), ``step_interlink``
+
+10 Gb/s interlink
+-----------------
+
+The plan for the XGMII attachment of port 4, with its wider buffer rows and one quota per local source, was read the same way before its design work, across ordinary operation, limits and errors, and budgets. It gave four findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR14
+     - A buffer round stretched to 24 slots of 60 ns lets the slot wait of each GMII word drift by 4 ns a word and wrap by 56 ns. For about one Sync in five, the word with the correctionField of a cut-through one-step Sync then reaches the transmit MAC too late, and the Sync leaves with a bad FCS.
+     - major
+     - The round stays 16 slots of 40 ns, and every GMII slot keeps its position. Rows become 128 bits, so port 4 gets its bandwidth from width and from idle GMII slots.
+     - ``tc_xg_phase`` (one-step and two-step Syncs cut through the ring with their arrival phase placed in every 0.5 ns bin of the 40 ns round, port 4 and pair 1 at line rate, no underrun), ``tc_xg_check``, ``tc_accuracy_xg`` (``make tc-accuracy``), ``latency_xg_idle`` and ``latency_xg_load`` (``make latency``)
+   * - DR15
+     - Port 4's own slots carry 1.07 times its line rate only with idle slots of other owners that were never counted. A 69-byte frame needs 6 slots in 71.2 ns, and an untimed frame started with one row in the transmit FIFO underruns on the spread of the slots.
+     - major
+     - The idle share is bounded from the GMII line rate (at least 1.9 idle slots each way a round), giving port 4 at least 3.9 slots a round against 3.37. Port 4 at 10 Gb/s passes on only whole frames from a 256-word output FIFO, and everything after it runs at a word per core cycle.
+     - ``xg_line_rate`` (port 4 both ways at every length from 64 to 128 bytes and a spread up to 1,522 beside the five GMII ports at line rate, interlink to host, host to interlink and ring to interlink, nothing admitted lost, no underrun), the 10 Gb/s phases of ``unit_bufq``, ``xg_sync_burst``, ``redbox_san_ring_xg``, ``redbox_prp_pair_xg``
+   * - DR16
+     - An HSR-SAN RedBox with port 4 sending 3 Gb/s towards its 1 Gb/s ring keeps the shared local quota full, so the host never sees room for a maximum-size frame and port 5's frames to its idle ring are dropped at admission.
+     - major
+     - One quota per local source (port 4, port 5, host), and host room against the host's own quota. The generator reserve stays outside all three.
+     - ``xg_quota_flood`` (a 10 Gb/s flood from port 4 towards pair 0 while the host and port 5 send to pair 1, every host and port 5 frame delivered, port 4's excess in its ``DROP_QUOTA``), the phases ``quota_source`` and ``quota_cell`` of ``unit_bufq``
+   * - DR17
+     - During a long remote fault the 10 Gb/s transmitter sends fault or idle and raises no transmit events while the core keeps feeding it. The rewriter's owed events time out and are cleared, and after the fault each Sync or Pdelay_Resp is paired with the event of the frame before it, with a good FCS.
+     - major
+     - While fault or idle is sent, frames that reach the transmitter are drained whole at line rate, counted, and each still raises its transmit events.
+     - ``xg_fault`` (local and remote faults, short and long, starting in mid-frame and between frames, with Syncs, Pdelay exchanges and host frames queued for port 4, every correctionField and link delay within its bound afterwards), the drain and fault checks of ``unit_xmac``
