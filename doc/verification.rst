@@ -104,6 +104,10 @@ Stimulus log
 Stimulus determinism
   A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
 
+  A seed draws the same traffic only on the same testbench. Every object created and every process forked in the thread of ``tb_top`` takes a seed from it, so a model added to the start-up moves every later draw. The XGMII model of port 4 is set up for every node, with its two pcap files and five processes. Since it came in, seed 1 of ``quadbox_commit`` draws other destinations, lengths and payloads from the first host frame on, and the core reset is released 12.5 ns later, after an edge of each XGMII clock. With the thread's random state saved before that set-up and restored after it, a trial run drew the first round of host frames exactly as before.
+
+  The new traffic of seed 1 let a 360-byte group frame of node 4 cross the box while it parted and come back round ring 1 to port 0 under an HSR node set. The box's host took it from port 0 as well as from ring 2, which the new epoch allows, and the model refused that copy until it left such copies open (section Reference model, Configuration changes). With that change ``make test-only NPROC=2`` passed ``quadbox_commit`` seeds 1 and 2, ``quadbox_ring``, ``quadbox_r3``, ``quadbox_r4``, ``quadbox_sync``, ``quadbox_gm``, ``quadbox_return``, ``xg_attach`` and ``redbox_smoke_xg`` in their CI forms (``10 passed, 0 failed``). Seed 1 then required 301 copies at the box and left 167 optional, and seed 2 required 247 and left 259 optional.
+
   The models change their counts on clock edges, and a poller can wake in the same time step as such an edge (``ring_drain`` every 200 ns, ``wait_quiet``, the waits of the PHY models and host ports, the PTP peer). The language leaves the order of the two processes open. The PHY model, the host source and the host sink therefore keep every count that a poller reads as it stood when the current time step began (``settled_queued()``, ``settled_sent()``, ``settled_packets()``, ``settled_received()``, ``settled_delivered()``, ``settled_sending()`` and ``settled_rx_edge()``), which is what a clocking block gives for its inputs, and the pollers read only these. A frame queued by ``send()`` and the lists emptied by ``clear()`` count at once, because the caller is the process that polls next. A model task that must act on a clock edge after its caller's delay (an APB transfer, a host frame, the probe's ``host_send``) takes the first such edge after the time step of the call. A signal of the switch sampled on an edge needs no such care, because the registers of the RTL change by nonblocking assignment, after every process woken by the edge has run.
 
   Some tests still wait for a clock edge of their own right after a delay (for example the receive-clock waits of the commit sweep tests), which meets the same open order when the delay ends on that edge. They were not changed.
