@@ -249,12 +249,16 @@ The unit testbench in ``dv/unit/bufq`` drives ``rsp_bufmgr`` together with ``rsp
      - port 4 at 10 Gb/s and the five GMII ports at line rate, each frame copied once (port 4 to itself, each GMII port to the next, the host to itself), patch writes of words 1 to 3 before the store-and-forward copies, half of port 4's frames 61 to 65 bytes
    * - fast egress
      - as fast, with host frames also copied to port 4, 30 % of port 4's frames 1,518 bytes
+   * - host rate
+     - as fast, with 1,518-byte frames on the GMII ports and from the host, which sends back to back, and the host egress held for the first 32,000 cycles, then the host's rate each way over 40,000 cycles (2,500 rounds)
    * - quota per source
      - three different quotas, egress stalled and no frame released, so that each admission is predicted from the cells of the frames admitted before it, then ``host_room``
 
 In the fast phases every source keeps the schedule of its line and hands words on in groups of four, as its MAC delivers them. A source that falls more than 16 words behind its line (the depth of a MAC's receive FIFO) counts an overrun. The GMII egress ports take a word every 8 byte times and leave 24 byte times after each frame. Port 4's egress is a model of the 10 Gb/s MAC, with a 16-word FIFO that drives ``tx_level[4]``, a word every 2.56 cycles and 24 byte times after each frame. These phases check that no source overruns, that the model never underruns, that nothing is refused or dropped in the fast phase, and that no wire time is lost before a frame that was queued for port 4 at least twice its own wire time before the frame ahead of it ended. A whole frame must be read before it is sent, which can take about its own wire time when the reader gets little more than line rate, so a frame queued later can follow with a gap.
 
-The testbench runs in the simulator and in Verilator (``--binary --timing --timescale 1ns/1ps --assert``). ``+seed=N`` (default 1) seeds every process, ``+phase=NAME`` runs one phase after the init, and ``+watchdog_us=N`` (default 10,000) bounds the run. It prints ``N passed, M failed`` and exits non-zero on any failure. Seeds 1 to 6 pass in the simulator (``make test-only ONLY=unit_bufq`` runs seed 1), a run takes about 50 s, and ``make test-unit-verilator ONLY=unit_bufq`` passes in Verilator.
+The host rate phase checks the host's share of the round. Full-size GMII frames and port 4 at 10 Gb/s leave few idle slots, and the held egress gives the host reader a backlog, so it never waits for the writer. Each way, the host must move at least 380 MB/s, which is 400 MB/s less 5 %, both in its own slot (12 for writes, 13 for reads) and in all. The margin covers the words that move alone, mainly metadata word 0, and the cycles between frames, about 1 % with 1,518-byte frames. The check on the own slots matters most, because idle slots given to the host can make up for a reader that never moves a pair. With such a reader (``make mutants ONLY=75``, seed 1) the host read 199.7 MB/s in slot 13 and 355.2 MB/s in all, and both checks failed. The phase also requires at least two host copies to be waiting throughout the window, no overrun on any source and no underrun on port 4.
+
+The testbench runs in the simulator and in Verilator (``--binary --timing --timescale 1ns/1ps --assert``). ``+seed=N`` (default 1) seeds every process, ``+phase=NAME`` runs one phase after the init, and ``+watchdog_us=N`` (default 10,000) bounds the run. It prints ``N passed, M failed`` and exits non-zero on any failure. Seeds 1 to 6 pass in the simulator (``make test-only ONLY=unit_bufq`` runs seed 1), a run takes about 27 s, and ``make test-unit-verilator ONLY=unit_bufq`` passes in Verilator.
 
 The chase phase fails when a truncated end is published after the last stored word: copies stay unsent and cells are not returned.
 
@@ -317,6 +321,28 @@ The figures of port 4 at 10 Gb/s come from ``make test-only ONLY=unit_bufq`` (se
      - 0
      - 0
 
+The host figures come from ``make test-only ONLY=unit_bufq`` (seed 1), counted from the grants like those of port 4. Reads exceed writes in all slots because the reader works off its backlog in idle slots ahead of the writer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - host rate
+   * - host writes in slot 12
+     - 397.4 MB/s
+   * - host reads in slot 13
+     - 395.5 MB/s
+   * - host writes in all slots
+     - 416.2 MB/s
+   * - host reads in all slots
+     - 669.6 MB/s
+   * - idle GMII slots a round
+     - 4.00
+   * - of those, used by port 4
+     - 3.30
+   * - fewest host copies waiting
+     - 40
+
 The binding level was chosen with the same testbench, with ``XgBindLevel`` changed by hand and seeds 1 and 2. At 120 words they lost 1,600 and 2,579 cycles in the fast phase and 230 and 364 cycles in the fast egress phase. At 184 both were clean.
 
-Known limits of the testbench: a take in the few cycles after a higher-ranked enqueue is not judged, patch writes are driven only in the fast phases, and port 4 at 10 Gb/s is not combined with exhaustion, truncation or a core reset. The figures below come from the grants and are printed by the fast phases, not checked.
+Known limits of the testbench: a take in the few cycles after a higher-ranked enqueue is not judged, patch writes are driven only in the fast phases, and port 4 at 10 Gb/s is not combined with exhaustion, truncation or a core reset. The figures of port 4 come from the grants and are printed by the fast phases, not checked. The host rate phase uses a single frame length for the host, so the loss of short host frames to words that move alone is not measured.

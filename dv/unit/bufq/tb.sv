@@ -121,6 +121,7 @@ module tb;
   int        overruns        [NUM_PORTS];
   int        short_pct       [NUM_PORTS];
   int        full_pct        [NUM_PORTS];
+  bit        back_to_back    [NUM_PORTS];  // no pause between frames off the line
   int        fast_copy_pct;
   bit        fast_mapping;   // one copy a frame, along a fixed map of ports
   bit        host_to_fast;   // the map sends host frames to port 4
@@ -489,7 +490,7 @@ module tb;
       frame    = new();
       frame.id = next_frame_id++;
       frame.port = p;
-      if (line_src[p]) begin
+      if (line_src[p] || short_pct[p] + full_pct[p] != 0) begin
         int pick;
         pick = $urandom_range(99);
         if (pick < short_pct[p]) begin
@@ -610,7 +611,7 @@ module tb;
           repeat ($urandom_range(word_gap_max[p])) @(negedge clk);
         end
       end
-      if (!line_src[p]) repeat ($urandom_range(4, 20)) @(negedge clk);
+      if (!line_src[p] && !back_to_back[p]) repeat ($urandom_range(4, 20)) @(negedge clk);
     endtask
 
     initial begin
@@ -841,6 +842,7 @@ module tb;
       cycles_per_byte[p] = (p == XGMII_PORT) ? XGMII_CYCLES_PER_BYTE : GMII_CYCLES_PER_BYTE;
       short_pct[p]       = 0;
       full_pct[p]        = 0;
+      back_to_back[p]    = 0;
       lag_max[p]         = 0;
       overruns[p]        = 0;
     end
@@ -1181,10 +1183,19 @@ module tb;
 
   // SLOT USE
   // Counted from the grants, for the bandwidth figures printed by the phases.
+  localparam int HOST_WRITE_SLOT = 2 * NUM_GMII;
+  localparam int HOST_READ_SLOT = 2 * NUM_GMII + 1;
+
   longint fast_write_words;
   longint fast_read_words;
   longint fast_borrowed;
   longint gmii_idle_slots;
+  longint host_write_words;
+  longint host_read_words;
+  longint host_own_write_words;
+  longint host_own_read_words;
+  longint unused_slots;
+  int     host_backlog_min;  // host copies queued and not yet sent
   longint slot_cycles;
   int     fast_fifo_max;
 
@@ -1195,6 +1206,22 @@ module tb;
       owner = int'(u_buf.slot) / 2;
       if (u_buf.wb_gnt[XGMII_PORT]) fast_write_words += 1 + u_buf.wb_pair[XGMII_PORT];
       if (u_buf.rb_gnt[XGMII_PORT]) fast_read_words += 1 + u_buf.rb_pair[XGMII_PORT];
+      if (u_buf.wb_gnt[HOST_PORT]) begin
+        host_write_words += 1 + u_buf.wb_pair[HOST_PORT];
+        if (int'(u_buf.slot) == HOST_WRITE_SLOT) begin
+          host_own_write_words += 1 + u_buf.wb_pair[HOST_PORT];
+        end
+      end
+      if (u_buf.rb_gnt[HOST_PORT]) begin
+        host_read_words += 1 + u_buf.rb_pair[HOST_PORT];
+        if (int'(u_buf.slot) == HOST_READ_SLOT) begin
+          host_own_read_words += 1 + u_buf.rb_pair[HOST_PORT];
+        end
+      end
+      if (!u_buf.req_en) unused_slots++;
+      if (model.enqueued[HOST_PORT] - model.received[HOST_PORT] < host_backlog_min) begin
+        host_backlog_min = model.enqueued[HOST_PORT] - model.received[HOST_PORT];
+      end
       if (owner < NUM_GMII && owner != XGMII_PORT) begin
         if (!u_buf.wb_gnt[owner] && !u_buf.rb_gnt[owner]) begin
           gmii_idle_slots++;
@@ -1208,18 +1235,24 @@ module tb;
   end
 
   task automatic clear_slot_use();
-    fast_write_words = 0;
-    fast_read_words  = 0;
-    fast_borrowed    = 0;
-    gmii_idle_slots  = 0;
-    slot_cycles      = 0;
-    fast_fifo_max    = 0;
-    buf_nocell       = 0;
-    que_drops_total  = 0;
-    underruns        = 0;
-    wire_cycles      = 0;
-    backlog_idle     = 0;
-    backlog_cycles   = 0;
+    fast_write_words     = 0;
+    fast_read_words      = 0;
+    fast_borrowed        = 0;
+    gmii_idle_slots      = 0;
+    host_write_words     = 0;
+    host_read_words      = 0;
+    host_own_write_words = 0;
+    host_own_read_words  = 0;
+    unused_slots         = 0;
+    host_backlog_min     = NUM_CELLS;
+    slot_cycles          = 0;
+    fast_fifo_max        = 0;
+    buf_nocell           = 0;
+    que_drops_total      = 0;
+    underruns            = 0;
+    wire_cycles          = 0;
+    backlog_idle         = 0;
+    backlog_cycles       = 0;
   endtask
 
   task automatic report_slot_use(input string name);
@@ -1239,6 +1272,11 @@ module tb;
     $display("%s: port 4 wire busy %0.1f %% while backlogged, %0d cycles of gaps, %0d underruns",
              name, 100.0 * real'(wire_cycles) / real'(backlog_cycles > 0 ? backlog_cycles : 1),
              backlog_idle, underruns);
+    $display("%s: host wrote %0.1f MB/s and read %0.1f MB/s, %0.2f slots a round unused", name,
+             real'(host_write_words) * 8.0 / us, real'(host_read_words) * 8.0 / us,
+             real'(unused_slots) / rounds);
+    $display("%s: host wrote %0.1f MB/s and read %0.1f MB/s in its own slots", name,
+             real'(host_own_write_words) * 8.0 / us, real'(host_own_read_words) * 8.0 / us);
   endtask
 
   task automatic start_line(input int port);
@@ -1318,6 +1356,79 @@ module tb;
     check(backlog_idle == 0, $sformatf(
           "fast egress: %0d cycles lost between back-to-back frames on port 4", backlog_idle));
     drain_and_check("fast egress");
+    glb.xgmii_attach = 1'b0;
+  endtask
+
+  // Host bandwidth under full load. Every GMII port carries full-size frames at
+  // line rate and port 4 runs at 10 Gb/s both ways, so few idle slots are left.
+  // The host writes full-size frames back to back, and its egress is held at
+  // first so that its reader starts with a backlog and never waits for the
+  // writer. The host must get 16 bytes a round from each of its own slots,
+  // which is checked on those slots alone because the idle slots it also gets
+  // would hide a loss there. The margin covers the words that move alone, such
+  // as metadata word 0, and the cycles between frames, about 1 % here.
+  localparam real HOST_SLOT_MBPS = 400.0;
+  localparam real HOST_MARGIN = 0.05;
+  localparam int HOST_BACKLOG_CYCLES = 32000;
+  localparam int HOST_WINDOW_CYCLES = 40000;  // 2,500 rounds
+
+  task automatic phase_host_rate();
+    real   us;
+    real   floor_rate;
+    real   rate       [4];
+    string what       [4];
+    defaults();
+    glb.xgmii_attach = 1'b1;
+    ct_allowed[XGMII_PORT] = 0;
+    patch_on     = 1;
+    convert_pct  = 20;
+    fast_mapping = 1;
+    err_pct      = 0;
+    set_gap(0, 0);
+    for (int g = 0; g < NUM_GMII; g++) begin
+      line_sink[g] = 1;
+      sink_next[g] = real'(now);
+      if (g != XGMII_PORT) full_pct[g] = 100;
+    end
+    short_pct[XGMII_PORT]    = 50;
+    full_pct[XGMII_PORT]     = 20;
+    full_pct[HOST_PORT]      = 100;
+    back_to_back[HOST_PORT]  = 1;
+    ready_pct[HOST_PORT]     = 0;
+    patches = 0;
+    clear_slot_use();
+    for (int p = 0; p < NUM_GMII; p++) start_line(p);
+    traffic_on[HOST_PORT] = 1;
+    repeat (HOST_BACKLOG_CYCLES) @(negedge clk);
+
+    // Measure with the host egress open
+    ready_pct[HOST_PORT] = 100;
+    clear_slot_use();
+    repeat (HOST_WINDOW_CYCLES) @(negedge clk);
+    report_slot_use("host rate");
+    $display("host rate: at least %0d host copies waiting to be sent", host_backlog_min);
+
+    us         = real'(slot_cycles) * 2.5e-3;
+    floor_rate = HOST_SLOT_MBPS * (1.0 - HOST_MARGIN);
+    rate       = '{real'(host_own_write_words) * 8.0 / us, real'(host_own_read_words) * 8.0 / us,
+                   real'(host_write_words) * 8.0 / us, real'(host_read_words) * 8.0 / us};
+    what       = '{"wrote in its own slot", "read in its own slot", "wrote", "read"};
+    check(slot_cycles >= HOST_WINDOW_CYCLES - 1, $sformatf(
+          "host rate: measured over %0d cycles", slot_cycles));
+    check(host_backlog_min >= 2, $sformatf(
+          "host rate: the host reader had only %0d copies left to send", host_backlog_min));
+    for (int i = 0; i < 4; i++) begin
+      check(rate[i] >= floor_rate, $sformatf(
+            "host rate: host %s %0.1f MB/s, at least %0.1f MB/s expected", what[i], rate[i],
+            floor_rate));
+    end
+    for (int p = 0; p < NUM_GMII; p++) begin
+      check(overruns[p] == 0, $sformatf(
+            "host rate: port %0d fell %0d times more than %0d words behind its line", p,
+            overruns[p], MAC_FIFO_WORDS));
+    end
+    check(underruns == 0, $sformatf("host rate: %0d underrun cycles on port 4", underruns));
+    drain_and_check("host rate");
     glb.xgmii_attach = 1'b0;
   endtask
 
@@ -1446,6 +1557,7 @@ module tb;
     if (only == "" || only == "reset") phase_reset();
     if (only == "" || only == "fast") phase_fast();
     if (only == "" || only == "fast_egress") phase_fast_egress();
+    if (only == "" || only == "host_rate") phase_host_rate();
     if (only == "" || only == "quota_source") phase_quota_source(1'b0);
     if (only == "" || only == "quota_cell") phase_quota_source(1'b1);
 
