@@ -16,21 +16,7 @@ None. Every layout and equivalence target is met on this tree (Synthesis, sectio
 Failing tests
 -------------
 
-The tests of the 10 Gb/s interlink fail on this tree, because the XGMII MAC, its attachment to port 4 and the XG registers are not yet on it. ``apb_regs`` fails for the same reason on ``IL0_QUOTA``, ``IL1_QUOTA`` and the XG block, which get ``pslverr``. We also ran them with ``make test-only`` on a merge of this tree with the branches that carry that RTL, which is not a tree of the project. There ``apb_regs``, ``xg_attach``, ``xg_reset_rx``, ``xg_reset_tx``, ``xg_commit_midframe`` and ``redbox_smoke_xg`` passed, and these failed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``xg_line_rate``
-     - One ring frame of 1,022 bytes left port 4 after 72 bytes with a bad FCS, and ``TX_UNDERRUN`` and ``TX_ERRORED`` of port 4 counted it. The specification says a frame for port 4 at 10 Gb/s never underruns (DR15).
-   * - ``xg_quota_flood``
-     - While port 4 flooded pair 0, port 5 lost 20 of 25 frames to ``DROP_QUOTA`` and the host waited up to 87 µs for ``s_axis_tready``, so the quotas are still shared between local sources (DR16).
-   * - ``redbox_san_ring_xg`` and ``redbox_prp_pair_xg``
-     - The model disagrees with the switch on proxy learning and on which LAN copy of a PRP frame is forwarded. The model's decision delays were measured on GMII, so the cause may lie in the model.
-
-``dv/tests/known_issues.txt`` names every test above.
+None. Every test in the lists of ``make test`` passes, and ``dv/tests/known_issues.txt`` names no test.
 
 Weaknesses
 ----------
@@ -82,6 +68,8 @@ Weaknesses
      - This is what the step formula of the servo note gives. In ``servo_regs`` the out-of-range slew of a first Sync taken with ``STEP`` clear put the later step 607 ns ahead of the grandmaster, so the test ends that slew with a software slew of zero before it sets ``STEP``.
    * - The unit testbenches run in Verilator only through ``make test-unit-verilator``, which is not part of ``make ci``, so a testbench that passes in the simulator and fails in Verilator is not caught by CI.
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
+   * - The reference model orders proxy learns against proxy lookups, and the sequence numbers that interlink frames and host frames draw from the node's one counter, by its estimated decision times, without a race window.
+     - The interface specification gives no time from a frame's SFD to its decisions, and the model's delays (250 ns after the header bytes, 150 ns after the last byte) were measured on GMII and are used on the XGMII as well. In ``redbox_prp_pair`` and its XGMII form the LAN B copy of a frame can come round the ring to node 0 close to the time node 0 learns the sender from the LAN A copy, and the model then judges its removal as ``OWN`` exactly. The seeds run so far passed, which does not show that every seed keeps the two apart.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -127 ps on them (``xgmii_rx_rst_n`` in ``make synth`` of this tree). Its worst core path is -43.2 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).

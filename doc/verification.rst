@@ -104,6 +104,10 @@ Stimulus log
 Stimulus determinism
   A test's stimulus must follow from its seed and plusargs alone. ``tb_top`` seeds its own thread from ``+seed`` (``$urandom(seed)``) before any model starts, and every thread that draws (the host sources and sinks, the PTP peer's answers and the test's own forks) is forked from that thread or from one of its children, in an order the test fixes. No model reads a path, an environment variable, a file of the run folder or the order of class handles, and ``+rundir`` only names the files written. The testbench has no ``$random``, no seed taken from the time and no associative array keyed by a handle, and the only ``$system`` call whose result a test reads runs ``check_pcap.py`` after the stimulus has ended. The runner takes tests in the order of their lists, sorts what it globs, and gives the simulator the test's seed as well. The runs below hold the testbench to this.
 
+  A seed draws the same traffic only on the same testbench. Every object created and every process forked in the thread of ``tb_top`` takes a seed from it, so a model added to the start-up moves every later draw. The XGMII model of port 4 is set up for every node, with its two pcap files and five processes. Since it came in, seed 1 of ``quadbox_commit`` draws other destinations, lengths and payloads from the first host frame on, and the core reset is released 12.5 ns later, after an edge of each XGMII clock. With the thread's random state saved before that set-up and restored after it, a trial run drew the first round of host frames exactly as before.
+
+  The new traffic of seed 1 let a 360-byte group frame of node 4 cross the box while it parted and come back round ring 1 to port 0 under an HSR node set. The box's host took it from port 0 as well as from ring 2, which the new epoch allows, and the model refused that copy until it left such copies open (section Reference model, Configuration changes). With that change ``make test-only NPROC=2`` passed ``quadbox_commit`` seeds 1 and 2, ``quadbox_ring``, ``quadbox_r3``, ``quadbox_r4``, ``quadbox_sync``, ``quadbox_gm``, ``quadbox_return``, ``xg_attach`` and ``redbox_smoke_xg`` in their CI forms (``10 passed, 0 failed``). Seed 1 then required 301 copies at the box and left 167 optional, and seed 2 required 247 and left 259 optional.
+
   The models change their counts on clock edges, and a poller can wake in the same time step as such an edge (``ring_drain`` every 200 ns, ``wait_quiet``, the waits of the PHY models and host ports, the PTP peer). The language leaves the order of the two processes open. The PHY model, the host source and the host sink therefore keep every count that a poller reads as it stood when the current time step began (``settled_queued()``, ``settled_sent()``, ``settled_packets()``, ``settled_received()``, ``settled_delivered()``, ``settled_sending()`` and ``settled_rx_edge()``), which is what a clocking block gives for its inputs, and the pollers read only these. A frame queued by ``send()`` and the lists emptied by ``clear()`` count at once, because the caller is the process that polls next. A model task that must act on a clock edge after its caller's delay (an APB transfer, a host frame, the probe's ``host_send``) takes the first such edge after the time step of the call. A signal of the switch sampled on an edge needs no such care, because the registers of the RTL change by nonblocking assignment, after every process woken by the edge has run.
 
   Some tests still wait for a clock edge of their own right after a delay (for example the receive-clock waits of the commit sweep tests), which meets the same open order when the delay ends on that edge. They were not changed.
@@ -301,7 +305,7 @@ The reference model (``rsp_model_pkg``) predicts, for every frame that enters an
 - host frames as the test queued them, timed by the edge at which ``s_axis`` took their last beat,
 - frames on the transmit lines and on ``m_axis`` (with the ingress port of the status beat).
 
-Each node then replays its inputs in time order. A received frame makes a header-time decision (SFD plus its header bytes at 8 ns each plus 250 ns) and an end-time decision (last byte plus 150 ns). The duplicate table keeps the four port states of the specification per key (source, sequence number, and for PTP frames the path identifier). A header-time request grants a ring port only when it is clear and sets it provisional. The good end confirms the grant, marks the arrival port (never for Sync and Announce) and grants deferred and store-and-forward ports that are clear or sent-errored. An errored end turns its provisional ports into sent-errored. A frame is errored when its FCS, its length or its HSR LSDU size is wrong.
+Each node then replays its inputs in time order. A received frame makes a header-time decision (SFD plus its header bytes at 8 ns each, 0.8 ns on the XGMII, plus 250 ns) and an end-time decision (last byte plus 150 ns). The end-time decision is never placed less than one core cycle after the header-time decision, because forwarding takes a port's end record only after its header record (Forwarding decisions note, section Records). Both delays were measured on GMII and are used unchanged on the XGMII, where without that rule a frame of up to about 140 bytes would end before its header and the model would drop it. The duplicate table keeps the four port states of the specification per key (source, sequence number, and for PTP frames the path identifier). A header-time request grants a ring port only when it is clear and sets it provisional. The good end confirms the grant, marks the arrival port (never for Sync and Announce) and grants deferred and store-and-forward ports that are clear or sent-errored. An errored end turns its provisional ports into sent-errored. A frame is errored when its FCS, its length or its HSR LSDU size is wrong.
 
 The exact instants inside the switch are unknown, so when another copy of the same key acts on the same port within 400 ns, the outcome is marked as optional rather than required. Delivery to the host must still happen exactly once. Expected frames carry the HSR tag with the node's next sequence number and the path identifier of the egress port, the LSDU size, padding to 60 bytes on GMII ports, and the tag removed towards the host. A frame that gets a tag or a trailer is padded to 60 bytes first, so its LSDU size counts the padding.
 
@@ -333,7 +337,7 @@ Proxy node table
 Configuration changes
   A test that commits while the model is in use calls ``commit_at`` after each commit, the first included. The replay applies each set at its time, and a commit that changes the mode of a pair clears the pair's proxy entries. Tests keep traffic away from the commits, because the order of a commit and a frame in flight is not modelled. The one exception is a QuadBox commit during traffic, for which the test also hands the model the end of the ``COMMIT`` write (``quadbox.add_commit``). A ring port may hold either set from the time handed to ``commit_at``, just before the write, until 400 ns after the modelled end of the frame it was receiving at the write, or 400 ns after the write when it was idle. A frame whose SFD comes up to 400 ns after the write counts as received at the write, to cover the receive pipeline.
 
-  A ring frame of the box meets the commit when its SFD comes before the last ring port has taken the new set and its end, with 400 ns for a decision, comes after the time handed to ``commit_at``. Its copies are decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass. Every later copy of the same key is optional as well, since the model does not know which set the earlier copy took and so which ports it marked. Outside these windows ring frames follow the applied set, and a commit that changes the membership starts a new epoch in the model, in which each key may leave each port once more.
+  A ring frame of the box meets the commit when its SFD comes before the last ring port has taken the new set and its end, with 400 ns for a decision, comes after the time handed to ``commit_at``. Its copies are decided under QuadBox rules but left optional, and may leave twice, because the epoch change lets a second copy pass. Every later copy of the same key is optional as well, since the model does not know which set the earlier copy took and so which ports it marked. This holds also for a copy that crossed into the other ring during a commit that parts the box and comes back round that ring after it. That copy is decided under an HSR node set, in a domain and epoch that the earlier copies may or may not have marked, so its copies to the host and to the other port of its pair are optional. Outside these windows ring frames follow the applied set, and a commit that changes the membership starts a new epoch in the model, in which each key may leave each port once more.
 
   Host frames of the box are held to the windows of the ports they use. A host frame makes its pair a QuadBox pair when port A may hold a QuadBox set at any time from its first beat to 400 ns after its last beat, because the specification does not say at which point of the frame the set is read. Its copies into the other ring then go to the ports that may hold a QuadBox set at the decision, and they are required only when port A and that port are QuadBox ports under the old set and the new one alike. Outside these windows the copies into the other ring are required or absent as the applied set says.
 
@@ -950,12 +954,14 @@ These tests run port 4 on the XGMII at 10 Gb/s. Expected frames come from the fo
      - HSR-SAN RedBox
    * - ``redbox_san_ring_xg``
      - 4
-     - ``redbox_san_ring`` with port 4 of nodes 0 and 2 on XGMII.
+     - ``redbox_san_ring`` with port 4 of node 0 on XGMII. The RedBox of node 2 is pair 1, so its interlink stays on GMII port 5.
      - HSR-SAN RedBox, proxy node table
    * - ``redbox_prp_pair_xg``
      - 4
      - ``redbox_prp_pair`` with port 4 of nodes 0 and 2 on XGMII.
      - HSR-PRP RedBox
+
+Both RedBox tests of several switches passed in the simulator at seeds 1 to 4 in their CI forms (``make test-only`` with a list of those seeds), and the model matched 280 to 305 frames of ``redbox_san_ring_xg`` and 177 to 184 of ``redbox_prp_pair_xg`` with no disagreement. They had failed before the model kept each frame's end-time decision after its header-time decision (section Reference model).
 
 Assumptions
 ~~~~~~~~~~~
@@ -1661,7 +1667,7 @@ Assumptions
 Reconfiguration run
 -------------------
 
-The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the ten seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each (the last two with QuadBox changes), in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
+The run holds the switch to the requirement that no frame is lost or duplicated on any port untouched by a change, over 1,000 random run-time reconfigurations at 80 % load. It is the test ``reconfig_run`` in ``dv/tb/tests/reconfig_tests.svh``, checked by the delivery model ``rsp_model_reconfig`` (``dv/tb/rsp_model_reconfig.svh``), and it needs ``NUM_NODES=4``. ``make reconfig`` runs the seeds of ``dv/tests/cases/reconfig_seeds.txt`` with 125 changes each, in parallel up to ``NPROC``, and prints the sums of the figures on a ``TOTAL reconfig`` line. Seeds 11 to 20 keep port 4 on GMII, and seeds 21 to 24 run with ``+reconfig_xg=1``, which puts port 4 of every node on its XGMII. Seeds 19, 20 and 24 add QuadBox changes. ``reconfig_short`` is the same run with 10 changes, and ``make test`` runs it with seeds 1 and 2, and with seed 3 and ``+reconfig_xg=1``. ``+changes=N`` sets the number of changes of either test, and ``+reconfig_stop_us=N`` starts no change later than N µs after the traffic starts, for a run that must fit a time limit. Such a run reports the changes it made and is not failed for making fewer.
 
 Topology and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2002,6 +2008,128 @@ Assumptions
 - A copy queued for a port is taken to leave as it was decided whatever the port adopts later, unless the new set takes the port out. The specification says so for the frame's own handling and for the flush, not in as many words for a queued copy whose port changes its mode or node address.
 - Unicasts to proxy nodes are not sent. Whether the ring copy of such a frame goes on past the RedBox depends on whether the RedBox has learned the proxy yet, which the delivery model does not follow.
 
+PTP across the 10 Gb/s interlink
+--------------------------------
+
+These tests run port 4 on its XGMII and live in ``dv/tb/tests/xg_ptp_tests.svh`` and ``dv/tb/tests/xg_link_tests.svh``. Each switch is brought up as ``ring_start`` does, with ``XG_CTRL.ATTACH`` set between the init phase and the first commit, and the model times port 4 at 0.8 ns a byte. The XGMII PHY model stands in for the 10 Gb/s network behind port 4, and the PTP peer model can answer behind it. Its responses start in lane 0 of the word after a receive edge, so the peer knows the edge and lane at which the switch samples the SFD.
+
+The interlink drops every frame in HSR node mode, so every test that needs frames through port 4 makes pair 0 an HSR-SAN RedBox. The load on port 4 is built as follows:
+
+- Two proxy nodes behind port 4 are learned first, and frames between them fill the receive side at line rate, 60 % of them 64 to 69 bytes long with FCS (the worst length for the buffer slots), 30 % up to 404 bytes and 10 % up to 1,518 bytes. The RedBox takes them into the buffer and sends them nowhere.
+- The host sends to port 4 alone (``TDEST`` 12) as fast as ``s_axis`` takes frames, and ring frames add to that.
+
+The host writer takes idle buffer slots after port 4, so the host alone can keep the transmit side of port 4 near line rate while the GMII ports leave their slots idle. Each run prints the busy share of both directions of port 4 (preamble and a 12-byte gap counted with every frame) and fails when the receive side fell below 90 %. The transmit side is printed and not held to a figure, because it depends on the other ports' traffic.
+
+Every run with load also requires ``TX_UNDERRUN``, ``RX_OVERFLOW``, ``DROP_NOCELL``, ``DROP_QUOTA``, ``TRUNCATED``, ``DROP_FULL`` and ``DROP_CREDIT`` to be zero on every port, and every frame on every transmit line to end with a good FCS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI form (full form)
+     - What it checks
+     - Source
+   * - ``tc_xg_phase``
+     - ``+syncs=160 +held=8`` (600 and 24)
+     - One-step and two-step Syncs cross from port 0 to port 1 and back by cut-through while port 4 runs under the load above and ring frames cross pair 1 at line rate both ways, so that only port 5 leaves its buffer slots idle. The receive clocks of ports 0 and 1 are 100 ppm off the core clock in opposite senses, so their edges drift 0.1 ns per µs through the 16-cycle round (40 ns). Each Sync starts at whichever of the next five receive edges puts its SFD into the 0.5 ns bin of the round hit least so far, counted from the core clock edge that released reset. The run fails unless every one of the 80 bins holds a Sync SFD, every Sync leaves both the other ring port and port 4 with its correctionField within ±5 ns of the model's residence time, and nothing underruns.
+     - DR14
+   * - ``tc_xg_check``, ``tc_accuracy_xg``
+     - 300 (10,000)
+     - One-step Syncs from the ring on ports 0 and 1 leave on the other ring port and on port 4, and one-step Syncs of a master behind port 4 leave on both ring ports, half of all Syncs each way and a third with VLAN. Syncs are 0.7 to 1.4 µs apart, so the ring ports stay below line rate. Ring and XGMII clocks are at +100 and -100 ppm, ports 0, 1 and 4 have different ``LINK_DELAY``, and bursts of 1,514-byte host frames to each of ports 0, 1 and 4 alone come in between. They take no sequence number, because the order in which a host frame and an interlink Sync decided close together take theirs is not specified. Then 8 (40) two-step Syncs from behind port 4 are held for Follow_Ups 0.5 to 30 µs later. Every copy is held to the model's residence time within ±5 ns, and the worst error is printed for each direction (``ring_to_ring``, ``ring_to_xg``, ``xg_to_ring``).
+     - Transparent clock across the 10 Gb/s interlink
+   * - ``xg_sync_burst``
+     - as the full form
+     - 300 Syncs, half from a master behind port 4 at 10 Gb/s with no spacing and half from the ring ports, with 1,514-byte host frames to ports 0, 1 and 4 alone every 25 Syncs. Queue limits may drop copies here, so the model is not used. Every frame on ports 0 and 1 must have a good FCS, every copy bound for them must have left or been counted in ``DROP_FULL`` there or ``DROP_QUOTA`` of port 4, and every interlink Sync on a ring port must carry its wire residence time within ±5 ns.
+     - Transparent clock and egress under an interlink Sync burst
+   * - ``latency_xg_idle_quick``, ``latency_xg_idle``
+     - every 97th size (every size)
+     - The sweep of ``latency_idle`` from 64 to 1,522 bytes on ports 0 to 1 and 2 to 3, and one-step Syncs the other way, while port 4 runs under the load above. Every cut-through copy must be under 1 µs SFD to SFD.
+     - Cut-through latency with port 4 at 10 Gb/s
+   * - ``latency_xg_load_quick``, ``latency_xg_load``
+     - 12 ring frames (200)
+     - The run of ``latency_load``, with host frames to port 4 alone between the maximum-size host frames to the ring and the receive side of port 4 at line rate. A ring frame may wait behind one maximum-size local frame and no longer.
+     - Ring frame under local load with port 4 at 10 Gb/s
+   * - ``pdelay_xg``, ``pdelay_xg_two_step``
+     - as the full form
+     - Peer delay on port 4 against a one-step (two-step) peer behind the XGMII, with a cable of 5 to 200 ns and the XGMII clocks at +100 and -100 ppm. The peer also sends requests every 9 µs. After 14 intervals of 20 µs the link delay is valid and within ±2.5 ns (±3 ns for the two-step peer) of the cable. Every response of the switch carries its turnaround within ±2.5 ns of the wire times, and the counters equal what crossed the wire.
+     - Peer delay on the 10 Gb/s link
+   * - ``xg_fault``
+     - ``+long_us=40`` (300)
+     - Described below.
+     - DR17
+   * - ``reconfig_short`` seed 3, ``reconfig_run`` seeds 21 to 24
+     - 10 changes (125 each)
+     - The reconfiguration run with ``+reconfig_xg=1``: port 4 of every node is on its XGMII, and the SAN frames of a RedBox come in at 10 Gb/s. Seed 24 adds the QuadBox changes.
+     - Reconfiguration with port 4 at 10 Gb/s
+
+Link faults
+~~~~~~~~~~~
+
+``xg_fault`` runs one switch with pair 0 as an HSR-SAN RedBox, peer delay on port 4 every 50 µs against a one-step peer behind the XGMII, ``IRQ_MASK`` enabling ``LINK_FAULT`` alone, and ring Syncs and host frames queued for port 4 throughout. The faults come in this order, each once the state is back to OK:
+
+- 3 local fault sequences, which make no fault, and 12 remote fault sequences 40 idle columns apart, which make one,
+- a local and a remote fault of 7 columns between frames,
+- a long local and a long remote fault that start 200 ns into a 1,514-byte frame on the transmit lines,
+- a local and a remote fault of 12 µs that start 400 ns into a 1,500-byte frame on the receive lines,
+- a long local fault between frames,
+- 20 µs of local fault followed at once by 20 µs of remote fault.
+
+For each fault the test checks ``XG_STATUS`` inside and after it, one count in ``XG_LOCAL_FAULTS`` or ``XG_REMOTE_FAULTS``, ``IRQ_STATUS.LINK_FAULT`` and the ``irq`` pin at entry and at exit (cleared by its W1C write each time), one ``RX_GMII_ERR`` for a received frame cut by the fault, and that a host frame queued after the fault leaves port 4 within 30 µs. Inside a long fault, from 2 µs after its start to 2 µs before its end, the transmit lines must carry a remote fault sequence in every column while local fault is received, idle in every word while remote fault is received, and no start in either case. At the end every frame handed to port 4 (the ring Syncs, the host frames to port 4 and the Pdelay frames the switch sent there) must have left it whole or been drained: ``TX_FRAMES`` equals the good frames on the wire, ``XG_TX_DRAINED`` equals the rest, and the frames seen on the wire without a terminate are at least the two cut on purpose and at most one for each entry into a fault state. Every Sync that left port 4 is held to its wire residence time within ±5 ns, and the link delay of port 4 is within ±2.5 ns of the cable.
+
+Measurements
+~~~~~~~~~~~~
+
+``make latency`` runs ``latency_xg_idle`` and ``latency_xg_load`` with the other latency runs, ``make tc-accuracy`` runs ``tc_accuracy_xg``, and ``make reconfig`` runs seeds 21 to 24 with the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Result
+   * - ``latency_xg_idle``
+     - under 1 µs for every size, with and without VLAN, port 4 at 10 Gb/s
+     - worst 528 ns (``data``) and 544 ns (``data_vlan``), 1,459 sizes each, 568 ns (``sync``) and 592 ns (``sync_vlan``), 200 Syncs each, with port 4 busy 1.000 of the time receiving and 0.999 sending
+   * - ``latency_xg_load``
+     - under 1 µs plus one maximum-size local frame (13,384 ns)
+     - worst 13,096 ns (``data``) and 12,888 ns (``data_vlan``) over 100 ring frames each, port 4 busy 1.000 receiving and 0.151 sending
+   * - ``tc_accuracy_xg``
+     - within ±5 ns in both directions through port 4, at ±100 ppm
+     - worst 2.487 ns over 20,080 copies: 2.455 ns ring to ring (5,010), 2.487 ns ring to port 4 (5,010), 2.464 ns port 4 to ring (10,060), and 2.314 ns over the 80 copies of two-step Syncs held up to 29.3 µs
+
+Every run passed. The figures come from one run of each at seed 1 on this tree's RTL: ``make latency`` and ``make tc-accuracy`` on two job slots, on a machine shared with other jobs. ``latency_xg_idle`` took 673 s of wall time, ``latency_xg_load`` 161 s and ``tc_accuracy_xg`` 244 s. The full form of ``tc_xg_phase`` (``make test-only ONLY=tc_xg_phase LIST=dv/tests/cases/top_full.txt``) hit all 80 bins with 600 one-step and 24 two-step Syncs, and its worst error was 2.442 ns over 1,248 copies (2.428 ns over the 624 copies to port 4), with port 4 busy 1.000 receiving and 0.884 sending.
+
+Other runs on this tree, each once with ``make test-only``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``pdelay_xg`` (seed 1)
+     - link delay 84.214 ns against a cable of 83.873 ns, last sample 83.908 ns
+   * - ``pdelay_xg_two_step`` (seed 2)
+     - link delay 117.819 ns against a cable of 117.641 ns, last sample 118.017 ns
+   * - ``xg_fault``, CI form
+     - Of 421 frames handed to port 4, 238 were sent and 183 drained, 2 of them cut on the wire. The 149 Syncs on port 4 were within 2.229 ns, and the link delay was 43.821 ns against a cable of 43.700 ns.
+   * - ``xg_fault``, full form
+     - Of 1,138 frames handed to port 4, 242 were sent and 896 drained, 3 of them cut on the wire. The 150 Syncs on port 4 were within 2.225 ns, and the link delay was 43.269 ns against a cable of 43.700 ns.
+   * - ``reconfig_run`` seeds 21 to 24
+     - 500 changes, 5,859 frames and 7,508 destinations held to the rule, none lost, duplicated or stray, no drop, and 181 copies flushed at ports taken out (855 s of wall time on two slots). Pooled over the four runs, the interlink of a RedBox was busy 0.086 of its 10 Gb/s line over 9,575 µs of RedBox time, since the ring paces its traffic.
+   * - ``xg_sync_burst``
+     - passes, worst error 2.463 ns over 300 Syncs, no copy dropped at a full queue and no Sync over the quota. It had failed on the hold check at port 0's tagger input until cut-through copies carried their own sequence number (Forwarding decisions, section Egress actions).
+
+Assumptions
+~~~~~~~~~~~
+
+The specification leaves these points open to the tests above:
+
+- The link-fault state follows four sequences "within 128 columns". The state diagram of IEEE 802.3 clause 46 restarts its column count at every sequence instead, so four sequences with gaps under 128 columns are enough there. The test uses only runs that both readings decide alike.
+- The time the receive link-fault state and the transmitter take to follow the line is not given. The test reads ``XG_STATUS`` 150 ns into a fault of 7 columns, and leaves 2 µs at each end of a long fault out of the check of the transmit lines.
+- A fault of 7 columns changes the state twice between two reads, so the test expects ``LINK_FAULT`` set once for both changes.
+- "No frame waits for a timeout" is read as: a frame queued for port 4 after a fault leaves within 30 µs, which is more than the queue ahead of it needs at 10 Gb/s.
+- A Pdelay_Req drained by a fault gets no answer, so ``PD_RESP_MISSED`` is not checked in ``xg_fault``.
+
 Continuous integration
 ----------------------
 
@@ -2060,6 +2188,12 @@ CI runs the longest tests in a shorter form. Such a test takes a frame, round or
    * - ``dup_close_copies``
      - ``+frames=4``
      - 4 frames, with the copies 0 and 2 ns apart (8 frames, 0 to 6 ns)
+   * - ``tc_xg_phase``
+     - ``+syncs=160 +held=8``
+     - 160 one-step and 8 two-step Syncs over about 160 µs, which covers every phase bin of the round (600 and 24)
+   * - ``xg_fault``
+     - ``+long_us=40``
+     - the three long faults last 40 µs (300 µs)
    * - ``commit_every_rx_cycle``, ``commit_rx_other_copy``, ``commit_every_tx_cycle``, ``commit_every_tx_cycle_256``, ``commit_tx_cut_256``
      - ``+stride=4``
      - a commit at every fourth cycle of the span (every cycle), so the switch to the old set is found to within four cycles

@@ -162,6 +162,7 @@ class rsp_model_node;
   // decision times after the ingress SFD, and the window inside which their order is open
   realtime hdr_delay = 250ns;
   realtime end_delay = 150ns;
+  realtime record_gap = 2.5ns;  // end record at least one core cycle after the header record
   realtime race_window = 400ns;
 
   rsp_model_entry table_entries[string];
@@ -487,6 +488,10 @@ class rsp_model_node;
     rx.hdr_time = frame.sfd_time + hdr_bytes * byte_time[port] + hdr_delay;
     rx.end_time = frame.sfd_time + (frame.length() + rsp_pkg::FCS_BYTES) * byte_time[port] +
         end_delay;
+
+    // Forwarding takes a port's end record only after its header record. At 0.8 ns a byte the
+    // two delays above would put the end of a short frame ahead of its header.
+    if (rx.end_time < rx.hdr_time + record_gap) rx.end_time = rx.hdr_time + record_gap;
     if (frame.has_hsr() || frame.has_prp()) key_frames[rx.key].push_back(rx);
     port_frames[port].push_back(rx);
     hdr.at   = rx.hdr_time;
@@ -620,6 +625,11 @@ class rsp_model_node;
       quadbox.header(rx);
       return;
     end
+
+    // A QuadBox that parted may have let an earlier copy of the key cross under either set, and
+    // that copy marked a domain and epoch the model cannot tell. A copy that comes back round the
+    // other ring after the commit, under an HSR node set, is therefore open at every destination.
+    rx.flux = quadbox.key_met_flux(rx);
     rx.use_table = 1'b1;
     sole = frame.dst() == rx.node_addr;
     to_proxy = is_redbox && !frame.is_group() && proxied(pair, frame.dst(), rx.hdr_time);
@@ -651,7 +661,7 @@ class rsp_model_node;
   function void grant_header(rsp_model_rx rx);
     rsp_model_entry ent = entry(rx.key, domain_of(rx));
     int port = rx.ring_out;
-    bit unsure = (rx.hdr_time - ent.changed[port]) < race_window || near_other(
+    bit unsure = rx.flux || (rx.hdr_time - ent.changed[port]) < race_window || near_other(
         rx, rx.hdr_time, port
     );
     case (ent.state[port])
@@ -752,7 +762,7 @@ class rsp_model_node;
     for (int p = 0; p < rsp_pkg::NUM_PORTS; p++) begin
       bit unsure;
       if (!late[p]) continue;
-      unsure = rx.unsure[p] || (rx.end_time - ent.changed[p]) < race_window ||
+      unsure = rx.flux || rx.unsure[p] || (rx.end_time - ent.changed[p]) < race_window ||
           near_other(rx, rx.end_time, p);
       if (ent.state[p] inside {rsp_pkg::PST_CLEAR, rsp_pkg::PST_ERR}) begin
         ent.set(p, rsp_pkg::PST_FIRM, rx.end_time);
