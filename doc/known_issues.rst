@@ -74,12 +74,12 @@ Weaknesses
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -127 ps on them (``xgmii_rx_rst_n`` in ``make synth`` of this tree). Its worst core path is -43.2 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
      - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the peer delay unit alone met it with +342.4 ps.
-   * - The whole top meets the core clock at WC by +28.1 ps (``make pnr-top``), on the path from ``paddr[3]`` into the register block's read data register, of which nine hold buffers at the input take 281 ps. The buffer unit laid out alone meets it by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output.
-     - The hold buffers come from the minimum input delay of 100 ps, which is counted from the clock source while the registers see 406 to 695 ps of clock tree latency. The buffer's through path has 20 % of the period inside the unit by the unit SDC, and in the whole top it met setup with the rest of the core clock's paths. Forwarding, with RTL unchanged since release 1.0, went from +154.5 ps to +40.0 ps between two syntheses, so figures of this size can move by about 100 ps.
+   * - The whole top meets the core clock at WC by +94.2 ps, on a path from the APB input ``pstrb[2]`` into the register block, and hold at BC by +9.7 ps, on a bank address of the buffer into its macro (``make pnr-top``). The layout one commit earlier met setup by +28.1 ps, on ``paddr[3]`` into the register block's read data register, of which nine hold buffers at the input took 281 ps. The buffer unit laid out alone meets the core clock by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output.
+     - The hold buffers come from the minimum input delay of 100 ps, which is counted from the clock source while the registers see about 460 to 720 ps of clock tree latency. The buffer's through path has 20 % of the period inside the unit by the unit SDC, and in the whole top it met setup with the rest of the core clock's paths. Forwarding went from +154.5 ps in release 1.0 to +40.0 ps and then +23.7 ps on this tree, the last after a one-line change, so figures of this size move by about 100 ps between syntheses.
    * - The two MACs and the whole top are proved equal to their RTL in replace mode only (``make equiv``, ``make equiv-top``), because they have several clocks and the checker counts reset cycles on one clock. Nothing is compared during four rounds of every clock after power-up, and glitches and crossings between clocks are not judged.
      - Units of one clock are proved in reset mode. The start from unknown state through reset is checked on synthesis's netlist by ``make netlist-reset``, and the crossings are limited to the synchronizer and FIFO wrappers by the house rules.
    * - Up to release 1.0 the sign-off report took the first path group of each clock, which for the core clock of the MAC and of the whole top was the group of the crossings into it. The core clock setup figures of those two in release 1.0 (+561.8 ps and +360.3 ps at WC) are therefore likely too high.
-     - The report now takes the worst of all groups. On this tree the change moved the core clock figure of the MAC from +725.5 ps to +220.0 ps, of the 10 Gb/s MAC from +652.8 ps to +287.5 ps and of the whole top from +386.9 ps to +28.1 ps, and no check result.
+     - The report now takes the worst of all groups. On this tree the change moved the core clock figure of the MAC from +725.5 ps to +220.0 ps, of the 10 Gb/s MAC from +652.8 ps to +287.5 ps and of the first whole-top layout from +386.9 ps to +28.1 ps, and no check result.
    * - The fast-corner Liberty of the XOR and XNOR cells has an unconditional arc group that the slow-corner Liberty lacks, and layout timing drops it at BC.
      - Synthesis leaves these cells out, so no netlist of the flow holds them. The conditional arcs of both corners time them at BC. On 13 units leaving them out cost 0.11 % of area (Synthesis, section XOR and XNOR cells).
    * - A unit laid out alone sees its neighbours only through the port delays of the unit SDC (40 % of the period at most, 4 % at least), so paths between units are timed in the whole-top layout alone.

@@ -203,7 +203,7 @@ inside the unit.
 Results
 -------
 
-``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 481,059 cells (142,831 registers) and 239,495 um\ :sup:`2` with 155 macros. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The layout estimate misses the core clock by 127 ps on the reset port ``xgmii_rx_rst_n`` into the first stages of the 10 Gb/s MAC's receive FIFO synchronizers (see below) and by 43.2 ps on the worst core path, in the peer delay calculation (``u_pdelay/u_calc/dt_low``). The worst XGMII path of the netlist before buffering is the receive CRC (-1,039 ps, -121 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 482,363 cells (142,831 registers) and 239,574 um\ :sup:`2` with 155 macros. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The layout estimate misses the core clock by 108 ps on the reset port ``gmii_rx_rst_n[0]`` into the first stages of its receive FIFO synchronizers (see below) and by 37.2 ps on the worst core path, in the transparent clock of port 4 (``link_add_q`` into ``base_low``). The worst XGMII paths of the netlist before buffering are the CRCs (-678 ps on transmit, a fan-out group that meets the clock once buffered, and -504 ps on receive, -130 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). A run one commit earlier, before a one-line change in forwarding, gave 481,059 cells and put the worst estimates on ``xgmii_rx_rst_n`` (-127 ps) and in the peer delay calculation (-43.2 ps). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -374,7 +374,7 @@ groups. Up to release 1.0 it took the first group. On the layouts of this tree t
 was the crossing group for the core clock of both MACs and of the whole top, whose
 setup slack at WC was therefore reported too high (+725.5 ps against +220.0 ps for
 the MAC, +652.8 ps against +287.5 ps for the 10 Gb/s MAC, +386.9 ps against +28.1 ps
-for the whole top). No other figure and no check result changed. The core clock
+for the first whole-top layout). No other figure and no check result changed. The core clock
 figures of the MAC and the whole top in release 1.0 came from the same reading and
 are likely too high as well. Every figure below is from the corrected report.
 
@@ -615,7 +615,9 @@ again too, because the global configuration type of the package changed. The
 sign-off reports of the two MACs were written again from their routed layouts with
 the corrected slack reading (section Layout), which left their routed netlists byte
 for byte as they were. One ``make equiv`` of all 20 units on the final RTL then
-proved every routed netlist.
+proved every routed netlist. Forwarding was synthesized, laid out and proved once
+more after a one-line change of its RTL on this tree (the sequence number of
+cut-through copies), and its row gives that run.
 
 The route DRC check deleted 172 register file obstructions over the 20 units (72 in
 the buffer, 64 in the queue, 16 each in forwarding and the host port, 4 in the CSR
@@ -861,12 +863,12 @@ extracted wires and was left as it was.
      - proved, exit 0
    * - ``rsp_fwd`` (forwarding)
      - ``clk``
-     - 46,550
+     - 46,957
      - 8
-     - 5,448 + 2,247
-     - 55.4
-     - +40.0 / +259.9
-     - +57.2 / +14.2
+     - 5,494 + 2,247
+     - 55.7
+     - +23.7 / +256.3
+     - +59.6 / +13.7
      - 0 (0)
      - 0
      - proved, exit 0
@@ -904,17 +906,19 @@ extracted wires and was left as it was.
      - 0
      - proved, exit 0
 
-All 20 unit module types pass. One of each type holds 522,653 standard cells of
-60,924 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
+All 20 unit module types pass. One of each type holds 523,060 standard cells of
+60,970 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
 violation and no unrouted net, every routed netlist is proved equal to its RTL, and
 setup and hold are met everywhere. The worst setup slack at WC is that of the buffer
 (+3.8 ps), on the path from the writer input ``wr_i[2].word`` through admission to
-the output ``admit_o[2].admitted``. The next is forwarding (+40.0 ps, from
-``dup_o.req_ready`` to ``enq_o.rsv_valid``). Both paths run straight through their
-unit, so they have 20 % of the period inside it (section Unit constraints), and their
-real margin depends on the neighbours' share, which only the whole-top layout times.
-Forwarding had +154.5 ps in release 1.0 with the same RTL, so this figure moves by
-more than 100 ps between syntheses. The servo (+137.5 ps), the port 4 attachment
+the output ``admit_o[2].admitted``. The path runs straight through the unit, so it
+has 20 % of the period inside it (section Unit constraints), and its real margin
+depends on the neighbours' share, which only the whole-top layout times. The next is
+forwarding (+23.7 ps, from the configuration input ``cfg.set`` into the issue
+stage's job register ``u_issue.a_job``). Forwarding had +154.5 ps in release 1.0 and
++40.0 ps one commit earlier on this tree, on a path from ``dup_o.req_ready`` straight
+through to ``enq_o.rsv_valid``, so its figure moves by more than 100 ps between
+syntheses of nearly the same RTL. The servo (+137.5 ps), the port 4 attachment
 (+142.3 ps) and the host port (+153.2 ps) follow. The 10 Gb/s MAC meets both XGMII
 clocks with more than 940 ps to spare at WC, on the crossings into them.
 
@@ -935,13 +939,10 @@ Whole top
 ~~~~~~~~~
 
 ``make pnr-top NUM_CORES=3`` laid out synthesis's netlist of the whole top on the RTL
-of this tree (481,059 cells, 142,831 registers and 155 macros from ``make synth``),
-with the settings above, in 2,191 s (36.5 minutes) of flow steps on three cores and
-9.2 GB at most. The layout check passes: setup and hold are met on every clock at
-both corners, every net is routed, and the route DRC report holds no violation. The
-sign-off report was written again from the routed layout with the corrected slack
-reading (section Layout), which left the routed netlist byte for byte as it was and
-moved only the core clock setup figure at WC, from +386.9 ps to +28.1 ps.
+of this tree (482,363 cells, 142,831 registers and 155 macros from ``make synth``),
+with the settings above, in 959 s (16 minutes) of flow steps on three cores and
+8.9 GB at most. The layout check passes: setup and hold are met on every clock at
+both corners, every net is routed, and the route DRC report holds no violation.
 
 .. list-table::
    :header-rows: 1
@@ -949,34 +950,43 @@ moved only the core clock setup figure at WC, from +386.9 ps to +28.1 ps.
    * - Item (``make pnr-top``)
      - Result
    * - core clock tree
-     - latency 406 ps to 695 ps at WC on placement estimates, skew 289 ps
+     - latency 462 ps to 719 ps at WC on placement estimates, skew 257 ps
    * - hold buffers
-     - 124,954 after the clock tree (the repair stopped at its buffer limit), 24,899 after global routing, 1,125 after detailed routing on extracted wires (with 921 resized cells), which took the worst hold slack from +5.0 ps to +15.0 ps
+     - 118,844 after the clock tree, 14,382 after global routing. After detailed routing the worst hold slack on extracted wires was +9.4 ps, over the 5 ps margin, and the repair after routing kept it there while it mended one pin at its slew or load limit
    * - cells and area
-     - 676,579 standard cells, 84,511 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 48.7 % of a core of 526,140 um\ :sup:`2`
+     - 652,840 standard cells, 81,667 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 48.2 % of a core of 526,414 um\ :sup:`2`
    * - detailed routing
-     - 39,197 violations after the first pass, 0 at its end, 5.03 m of wire, no unrouted net. The routing of the repair after routing ended with a count of 0, the router having set aside 44 markers among cells, supplies and obstructions. The check then deleted the 172 register file obstructions and found no violation
+     - 35,880 violations after the first pass, 0 at its end, 4.68 m of wire, no unrouted net. The router's count after the routing of the repair was 0, with 132 markers among cells, supplies and obstructions set aside. The check then deleted the 172 register file obstructions and found no violation
    * - core clock (2,500 ps), setup WC / BC
-     - +28.1 / +814.4 ps
+     - +94.2 / +857.8 ps
    * - core clock, hold WC / BC
-     - +39.5 / +15.1 ps
+     - +20.9 / +9.7 ps
    * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,112.0 ps (port 4), +17.3 ps (port 5)
+     - +1,117.7 ps (port 3), +16.9 ps (port 3)
    * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,378.3 ps (port 2), +19.6 ps (port 1)
+     - +1,543.9 ps (port 2), +19.3 ps (port 4)
    * - XGMII receive clock (6,400 ps), setup WC, hold BC
-     - +1,382.5 ps, +18.1 ps
+     - +1,479.6 ps, +17.8 ps
    * - XGMII transmit clock (6,400 ps), setup WC, hold BC
-     - +1,174.8 ps, +15.9 ps
+     - +1,343.3 ps, +18.8 ps
 
-The worst core path at WC runs from the APB input ``paddr[3]`` into the read data
-register of the register block (``u_csr.u_apb.rdata_q[15]``). It carries nine hold
-buffers of 281 ps in all at the input. The hold repair put them there because the
-minimum input delay of 100 ps is counted from the clock source, while the register
-sees the latency of the clock tree. The unit layout of the register block, with the
-same input delays, has +558.3 ps on its worst path, from ``paddr[1]``. The worst
-hold end at BC is a register of the buffer's port 5 reader
-(``u_bufmgr.g_rd[5].u_rd.pipe1``).
+The worst core path at WC runs from the APB input ``pstrb[2]`` into a register of
+the register block's APB stage (``u_csr.u_apb.tport``). The worst hold end at BC is
+a bank address register of the buffer into the address pin of its macro
+(``u_bufmgr.u_ram.g_half[0].g_bank[6].bank_addr[8]``), the kind of path of the
+section Hold at the buffer's macro pins, with +9.7 ps.
+
+The top was first laid out one commit earlier, before the one-line change in
+forwarding, from a netlist of 481,059 cells, in 2,191 s of flow steps. That run passed the check too, with 676,579 cells after layout, the
+core clock at +28.1 ps setup at WC and +15.1 ps hold at BC, and every port clock met
+by more than 1,100 ps of setup and 15 ps of hold. Its worst core path ran from
+``paddr[3]`` into the read data register of the register block
+(``u_csr.u_apb.rdata_q[15]``) and carried nine hold buffers of 281 ps in all at the
+input. The hold repair puts them on the core inputs because their minimum delay of
+100 ps is counted from the clock source, while the registers see the latency of the
+clock tree. The sign-off report of that run was written again with the corrected
+slack reading (section Layout), which moved only the core clock setup figure at WC,
+from +386.9 ps to +28.1 ps, and left the routed netlist byte for byte as it was.
 
 The whole-top attempts on release 1.0 are described below. Its fifth and last attempt
 failed the check on the router's own count of 14 V4 vias beside the pin access
@@ -1064,7 +1074,7 @@ The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. Every check below was run on the netlist of
-``make synth`` of this tree (481,059 cells).
+``make synth`` of this tree (482,363 cells).
 
 .. list-table::
    :header-rows: 1
@@ -1080,10 +1090,10 @@ that the flat netlist does not have. Every check below was run on the netlist of
      - passed on the netlist of this tree, 75,188 checks, every control output and XGMII transmit pin known after reset (release 1.0, without the XGMII pins: 70,500 checks)
    * - synthesis's netlist against the RTL, after four rounds of every clock
      - ``make equiv-top EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
-     - proved on this tree (exit 0) in 3.5 minutes on three threads. Release 1.0 gave no answer in two runs in reset mode
+     - proved on this tree (exit 0) in 5.2 minutes on three threads. Release 1.0 gave no answer in two runs in reset mode
    * - the routed netlist of ``make pnr-top`` against the RTL, after four rounds of every clock
      - ``make equiv-top``
-     - proved on this tree (exit 0) in 3.6 minutes on three threads
+     - proved on this tree (exit 0) in 4.7 minutes on three threads
 
 Equivalence
 ~~~~~~~~~~~
@@ -1112,8 +1122,9 @@ macro pin before any write. Synthesis now keeps every register whose power-up va
 can outlast the four reset cycles of the check. The check itself is not relaxed.
 
 On this tree ``make equiv-top`` proved both synthesis's netlist and the routed
-netlist of the whole top equal to the RTL in replace mode, each in under four
-minutes on three threads. On release 1.0 the check of synthesis's netlist gave no
+netlist of the whole top equal to the RTL in replace mode, each in under six
+minutes on three threads, and did so again for both netlists of the first whole-top
+layout one commit earlier. On release 1.0 the check of synthesis's netlist gave no
 answer in two runs in reset mode (90 minutes on one thread, and 65 minutes on four
 threads, 6.1 GB), and neither compared a point. Replace mode leaves the resets out
 of the comparison, so it does not show that the netlist starts as the RTL does.
