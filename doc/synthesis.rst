@@ -861,12 +861,12 @@ extracted wires and was left as it was.
      - proved, exit 0
    * - ``rsp_fwd`` (forwarding)
      - ``clk``
-     - 46,550
+     - 46,957
      - 8
-     - 5,448 + 2,247
-     - 55.4
-     - +40.0 / +259.9
-     - +57.2 / +14.2
+     - 5,494 + 2,247
+     - 55.7
+     - +23.7 / +256.3
+     - +59.6 / +13.7
      - 0 (0)
      - 0
      - proved, exit 0
@@ -904,13 +904,15 @@ extracted wires and was left as it was.
      - 0
      - proved, exit 0
 
-All 20 unit module types pass. One of each type holds 522,653 standard cells of
-60,924 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
+All 20 unit module types pass. One of each type holds 523,060 standard cells of
+60,970 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
 violation and no unrouted net, every routed netlist is proved equal to its RTL, and
 setup and hold are met everywhere. The worst setup slack at WC is that of the buffer
 (+3.8 ps), on the path from the writer input ``wr_i[2].word`` through admission to
-the output ``admit_o[2].admitted``. The next is forwarding (+40.0 ps, from
-``dup_o.req_ready`` to ``enq_o.rsv_valid``). Both paths run straight through their
+the output ``admit_o[2].admitted``. The next is forwarding (+23.7 ps). Forwarding was laid
+out and proved again after a one-line fix that gives a cut-through copy the sequence
+number of its own header, and the figures above are of that layout (its first layout
+on this tree had +40.0 ps, from ``dup_o.req_ready`` to ``enq_o.rsv_valid``). Both paths run straight through their
 unit, so they have 20 % of the period inside it (section Unit constraints), and their
 real margin depends on the neighbours' share, which only the whole-top layout times.
 Forwarding had +154.5 ps in release 1.0 with the same RTL, so this figure moves by
@@ -935,7 +937,8 @@ Whole top
 ~~~~~~~~~
 
 ``make pnr-top NUM_CORES=3`` laid out synthesis's netlist of the whole top on the RTL
-of this tree (481,059 cells, 142,831 registers and 155 macros from ``make synth``),
+of this tree before the one-line forwarding fix of the section above, which only changes
+the sequence field of cut-through copies (481,059 cells, 142,831 registers and 155 macros from ``make synth``),
 with the settings above, in 2,191 s (36.5 minutes) of flow steps on three cores and
 9.2 GB at most. The layout check passes: setup and hold are met on every clock at
 both corners, every net is routed, and the route DRC report holds no violation. The
