@@ -17,7 +17,7 @@ Missed targets
    * - Target
      - Best figure and reason
    * - equivalence of the whole-top netlists with the RTL
-     - ``make equiv`` proves all 18 routed unit netlists of this tree's layouts equal to their RTL (exit 0), the buffer unit's with the hold cells of the repair after routing. The MAC is proved in replace mode, since the checker counts reset cycles on one clock only and the MAC has three: after four rounds of all clocks every power-up state of the netlist acts as one of the RTL, and nothing is compared during those rounds. The whole-top check of synthesis's netlist gave no answer in two earlier runs (90 minutes on one thread and 65 minutes on four, exit 2), and the routed whole top was not checked.
+     - ``make equiv`` proves all 20 routed unit netlists of this tree's layouts equal to their RTL (exit 0), the buffer unit's with the hold cells of the repair after routing. The MAC is proved in replace mode, since the checker counts reset cycles on one clock only and the MAC has three: after four rounds of all clocks every power-up state of the netlist acts as one of the RTL, and nothing is compared during those rounds. The whole-top check of synthesis's netlist gave no answer in two earlier runs (90 minutes on one thread and 65 minutes on four, exit 2), and the routed whole top was not checked.
 
 Failing tests
 -------------
@@ -42,7 +42,7 @@ Weaknesses
      - Both rules were built as specified. Whether the standard wants one of them only is not checked.
    * - A commit that changes a pair's mode during a supervision round can send the rest of the round with the TLV type of the old mode in the format of the new one.
      - The generator takes the mode at the start of a round and forwarding at each frame's end record.
-   * - The local quota is checked only at a frame's admission, so local frames can hold up to 39 cells over it.
+   * - Each local quota is checked only at a frame's admission, so a local source can hold up to 12 cells over its quota.
      - A frame admitted under the quota is never cut for the quota.
    * - Peer delay frames on HSR ring ports carry an HSR tag, and received tagged or untagged ones are both accepted.
      - We read IEC 62439-3 Annex A as keeping the tag on PTP messages in the ring. A peer that expects untagged peer delay frames on ring ports would drop ours, and the choice is to be confirmed against the standard.
@@ -102,3 +102,22 @@ Weaknesses
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
      - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form runs twice as many intervals against a minimum of four, and in the last ``make test-full`` it sent five Announces and 14 Syncs per port against minimums of four and ten.
+   * - A ring frame queued for port 4 at 10 Gb/s can wait about 2.4 µs before it is read, behind the frames that port 4's reader has taken ahead.
+     - The reader takes frames ahead while they and the transmit FIFO hold at most 184 words, so that short frames followed by a long one keep line rate (buffer note, section Late binding). With 120 words the buffer testbench lost wire time. The interface specification gives the bound.
+   * - At the top level port 4 can be offered only about 5 Gb/s to send (two ring ports and the host), so its transmit line rate at 10 Gb/s is measured in the buffer testbench alone.
+     - ``xg_line_rate`` checks every frame on the XGMII whole, with gaps of 9 to 15 bytes and no underrun, but not a full wire. ``unit_bufq`` keeps port 4's wire 100 % busy in its fast egress phase.
+   * - A heavy patch load (every port 4 frame a held Sync read with metadata words 1 to 3, all of 61 to 65 bytes) takes idle slots ahead of port 4 and leaves its egress short of line rate.
+     - Patch writes have the first claim on idle slots. A trial of the buffer testbench saw port 4's wire 88 % busy in that case, which no test covers.
+   * - The receive link-fault rule counts four fault sequences within 128 columns. IEEE 802.3 clause 46 restarts its column count at every sequence, and the two readings can differ when sequences are spaced more than 32 columns apart.
+     - ``xg_fault`` and ``unit_xmac`` use only cases that both readings decide alike.
+   * - A timed frame on the XGMII always starts in lane 0 and starts the deficit idle count afresh.
+     - It keeps the start delay exact. The effect on the average gap of a run with many timed frames is not measured.
+   * - The idle flag of the GMII MAC waits 96 core cycles after its port closes before it reports idle.
+     - A frame whose preamble began just before the port closed would otherwise be missed. The bound comes from GMII timing.
+   * - Since the XGMII model was added to the harness, every seed of every top-level test draws other traffic than before.
+     - Each XGMII model takes seeds from the test thread. Earlier passes therefore say nothing about the current stimulus of a seed. ``quadbox_commit`` met a new case that way, which was a gap in the reference model.
+   * - The per-port frame context of the forwarding unit is not reset, and a field read before a port's first header is unknown in simulation.
+     - It holds data path values. The one field read at header time from it (the sequence number of cut-through copies) now comes from the frame's own header. No checker flags an unknown value entering the queue.
+   * - The 10 Gb/s reconfiguration seeds keep the RedBox interlinks about 9 % busy.
+     - The ring paces the traffic that reaches them.
+

@@ -1067,8 +1067,7 @@ The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. The first two checks below were run on the
-netlist of ``make synth`` of release 1.0 (without XOR and XNOR cells, 442,396 cells)
-and have not been run on the netlist with the 10 Gb/s interlink; the third on that of
+netlist of ``make synth`` of this tree, with the 10 Gb/s interlink; the third on that of
 commit 5dfb8d2.
 
 .. list-table::
@@ -1079,7 +1078,7 @@ commit 5dfb8d2.
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed (27 min on a machine loaded about three times over, 10 min before), 358 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
+     - passed, 359 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops (release 1.0: 358 frames, 2 ns)
    * - start from unknown state, all resets low for 64 core cycles, then every control output checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
      - passed, 70,500 checks, every control output known after reset
