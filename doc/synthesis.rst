@@ -1065,9 +1065,9 @@ their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. Every check below was run on the netlist of
 ``make synth`` of this tree before the one-line forwarding fix (481,059 cells), whose
-whole-top layout is described above. ``make netlist-test`` and ``make netlist-reset``
-(the latter before the XGMII domains were clocked in its testbench, 70,500 checks)
-passed again on the netlist of ``make synth`` of the tree with the fix.
+whole-top layout is described above. ``make netlist-test`` (359 frames matched, no error)
+and ``make netlist-reset`` (75,188 checks) passed again on the netlist of ``make synth``
+of the tree with the fix.
 
 .. list-table::
    :header-rows: 1
