@@ -458,24 +458,24 @@ Measurements
      - Result
    * - ``latency_idle``
      - under 1 µs for every size, with and without VLAN
-     - worst 536 ns (``data``) and 544 ns (``data_vlan``), 1,459 sizes each, 592 ns (``sync``) and 600 ns (``sync_vlan``), 200 Syncs each
+     - worst 520 ns (``data``) and 552 ns (``data_vlan``), 1,459 sizes each, 600 ns (``sync``) and 592 ns (``sync_vlan``), 200 Syncs each
    * - ``latency_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
-     - worst 13,064 ns (``data``) and 12,976 ns (``data_vlan``) over 100 ring frames each
+     - worst 13,112 ns (``data``) and 12,968 ns (``data_vlan``) over 100 ring frames each
    * - ``latency_quadbox_idle``
      - under 1 µs for every copy of a QuadBox
-     - worst 528 ns into the other ring (``other_ring``, 836 copies) and 528 ns into the same ring (``same_ring``, 418 copies), 608 ns for one-step Syncs into either ring (80 and 40 copies)
+     - worst 536 ns into the other ring (``other_ring``, 836 copies) and 536 ns into the same ring (``same_ring``, 418 copies), 592 ns for one-step Syncs into either ring (80 and 40 copies)
    * - ``latency_quadbox_load``
      - under 1 µs plus one maximum-size local frame (13,384 ns)
-     - worst 13,056 ns into the other ring (200 copies) and 13,088 ns into the same ring (100 copies)
+     - worst 13,144 ns into the other ring (200 copies) and 13,104 ns into the same ring (100 copies)
    * - ``tc_accuracy``
      - within ±5 ns over 10,000 one-step Syncs and 40 two-step Syncs held up to 1 ms, at ±100 ppm
-     - worst 2.481 ns over 10,040 Syncs (2.481 ns over 6,694 without VLAN, 2.457 ns over 3,346 with), 1.934 ns over the 40 two-step Syncs held up to 1 ms
+     - worst 2.569 ns over 10,040 Syncs (2.455 ns over 6,694 without VLAN, 2.569 ns over 3,346 with), 2.569 ns over the 40 two-step Syncs held up to 1 ms
    * - ``tc_accuracy_quadbox``
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
-     - worst 2.490 ns over 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports), 2.434 ns over the 2,040 copies into the same ring
+     - worst 2.573 ns over the 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports) and the 2,040 copies into the same ring
 
-Every run passed. The figures come from one run of each at seed 1 in the simulator, on this tree's RTL. ``make latency`` ran its four tests on two job slots, and the tests of ``make tc-accuracy``, ``make oc-accuracy`` and ``make failover`` ran in one test runner on three slots, after ``dv/tests/oc_predict.py`` as ``make oc-accuracy`` runs it, with the runner's time limit raised with ``--timeout 9000``. The machine had a load of about 25 on eight cores from other jobs. Wall times were 165 s (``latency_idle``), 84 s (``latency_load``), 70 s and 55 s (the QuadBox latency runs), 219 s (``tc_accuracy``) and 136 s (``tc_accuracy_quadbox``). An earlier run of the same eight tests on the same RTL, with the testbench before its last changes, had given the same figures to the last digit.
+Every run passed. The figures come from one run of each at seed 1 in the simulator, on this tree's RTL with the 10 Gb/s interlink. ``make latency`` (its six tests, the 10 Gb/s forms among them) and ``make tc-accuracy`` (its three tests) ran on three job slots each, one after the other, and ``make oc-accuracy`` and ``make failover`` ran side by side, while layout and other simulations kept the machine loaded past its eight cores. Wall times were 102 s (``latency_idle``), 66 s (``latency_load``), 42 s and 49 s (the QuadBox latency runs), 133 s (``tc_accuracy``), 59 s (``tc_accuracy_quadbox``), 308 s (``oc_accuracy``) and 78 s (``oc_failover``). The same runs on the tree before the last forwarding fix, on the branch of the PTP tests, had given the same figures to the last digit. The figures of release 1.0 differ by up to 88 ps and 88 ns, because the buffer's 128-bit rows changed the slot timing.
 
 In the run before the proxy node table moved into RAM, the one-step Syncs through a QuadBox took 568 ns, 40 ns less than now. The cause was not looked into, and the figure stays well inside its target.
 
@@ -671,10 +671,10 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Result
    * - ``oc_accuracy``, seed 1
      - std with both directions at most 0.8 x std with one
-     - 17.89 ns with both directions, 23.91 ns with one, ratio 0.748 (1,000 Syncs each)
+     - 17.90 ns with both directions, 23.94 ns with one, ratio 0.748 (1,000 Syncs each)
    * - ``oc_failover``, seed 1
      - offset below 1 µs, time never back
-     - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 143.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
+     - worst 48.4 ns over 101 Syncs before the failure, worst 183.6 ns and last 142.6 ns over 100 Syncs from the failure on (the backup leads by 150 ns), 201 snapshots all rising
    * - ``quadbox_gm``, seed 1
      - slaves of both rings within 1 µs of the box, time never back, one step per node
      - box master 51.3 µs after the last Announce, worst offset to the box 3.26 ns (ring 1) and 3.53 ns (ring 2), worst offset to the grandmaster before it stopped 3.20 ns, the generator frames on each ring port of the box checked byte for byte, time rising at every snapshot of every node
