@@ -475,7 +475,7 @@ Measurements
      - within ±5 ns over 2,000 one-step Syncs and 40 two-step Syncs crossing a QuadBox, at ±100 ppm
      - worst 2.573 ns over the 4,080 copies into the other ring (every one of the 2,040 Syncs, both ports) and the 2,040 copies into the same ring
 
-Every run passed. The figures come from one run of each at seed 1 in the simulator, on this tree's RTL with the 10 Gb/s interlink. ``make latency`` (its six tests, the 10 Gb/s forms among them) and ``make tc-accuracy`` (its three tests) ran on three job slots each, one after the other, and ``make oc-accuracy`` and ``make failover`` ran side by side, while layout and other simulations kept the machine loaded past its eight cores. Wall times were 102 s (``latency_idle``), 66 s (``latency_load``), 42 s and 49 s (the QuadBox latency runs), 133 s (``tc_accuracy``), 59 s (``tc_accuracy_quadbox``), 308 s (``oc_accuracy``) and 78 s (``oc_failover``). The same runs on the tree before the last forwarding fix, on the branch of the PTP tests, had given the same figures to the last digit. The figures of release 1.0 differ by up to 88 ps and 88 ns, because the buffer's 128-bit rows changed the slot timing.
+Every run passed. The figures come from one run of each at seed 1 in the simulator, on this tree's RTL with the 10 Gb/s interlink. ``make latency`` (its six tests, the 10 Gb/s forms among them) and ``make tc-accuracy`` (its three tests) ran on three job slots each, one after the other, and ``make oc-accuracy`` and ``make failover`` ran side by side, while layout and other simulations kept the machine loaded past its eight cores. Wall times were 102 s (``latency_idle``), 66 s (``latency_load``), 42 s and 49 s (the QuadBox latency runs), 133 s (``tc_accuracy``), 59 s (``tc_accuracy_quadbox``), 308 s (``oc_accuracy``) and 78 s (``oc_failover``). The latency and transparent-clock runs on the tree before the last forwarding fix, on the branch of the PTP tests, had given the same figures to the last digit. The figures of release 1.0 differ by up to 88 ps and 88 ns, because the buffer's 128-bit rows changed the slot timing.
 
 In the run before the proxy node table moved into RAM, the one-step Syncs through a QuadBox took 568 ns, 40 ns less than now. The cause was not looked into, and the figure stays well inside its target.
 
