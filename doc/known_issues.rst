@@ -36,7 +36,7 @@ Weaknesses
      - Both rules were built as specified. Whether the standard wants one of them only is not checked.
    * - A commit that changes a pair's mode during a supervision round can send the rest of the round with the TLV type of the old mode in the format of the new one.
      - The generator takes the mode at the start of a round and forwarding at each frame's end record.
-   * - The local quota is checked only at a frame's admission, so local frames can hold up to 39 cells over it.
+   * - Each local quota is checked only at a frame's admission, so a local source can hold up to 12 cells over its quota.
      - A frame admitted under the quota is never cut for the quota.
    * - Peer delay frames on HSR ring ports carry an HSR tag, and received tagged or untagged ones are both accepted.
      - We read IEC 62439-3 Annex A as keeping the tag on PTP messages in the ring. A peer that expects untagged peer delay frames on ring ports would drop ours, and the choice is to be confirmed against the standard.
@@ -72,8 +72,8 @@ Weaknesses
      - The interface specification gives no time from a frame's SFD to its decisions, and the model's delays (250 ns after the header bytes, 150 ns after the last byte) were measured on GMII and are used on the XGMII as well. In ``redbox_prp_pair`` and its XGMII form the LAN B copy of a frame can come round the ring to node 0 close to the time node 0 learns the sender from the LAN A copy, and the model then judges its removal as ``OWN`` exactly. The seeds run so far passed, which does not show that every seed keeps the two apart.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
-   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -127 ps on them (``xgmii_rx_rst_n`` in ``make synth`` of this tree). Its worst core path is -43.2 ps (``u_pdelay`` ``t1_valid`` into the peer delay calculation).
-     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the peer delay unit alone met it with +342.4 ps.
+   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -108 ps on them (``gmii_rx_rst_n[0]`` in ``make synth`` of this tree). Its worst core path is -37.2 ps (the transparent clock of port 4, ``link_add_q`` into ``base_low``).
+     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the transparent clock alone met it with +250.4 ps.
    * - The whole top meets the core clock at WC by +94.2 ps, on a path from the APB input ``pstrb[2]`` into the register block, and hold at BC by +9.7 ps, on a bank address of the buffer into its macro (``make pnr-top``). The layout one commit earlier met setup by +28.1 ps, on ``paddr[3]`` into the register block's read data register, of which nine hold buffers at the input took 281 ps. The buffer unit laid out alone meets the core clock by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output.
      - The hold buffers come from the minimum input delay of 100 ps, which is counted from the clock source while the registers see about 460 to 720 ps of clock tree latency. The buffer's through path has 20 % of the period inside the unit by the unit SDC, and in the whole top it met setup with the rest of the core clock's paths. Forwarding went from +154.5 ps in release 1.0 to +40.0 ps and then +23.7 ps on this tree, the last after a one-line change, so figures of this size move by about 100 ps between syntheses.
    * - The two MACs and the whole top are proved equal to their RTL in replace mode only (``make equiv``, ``make equiv-top``), because they have several clocks and the checker counts reset cycles on one clock. Nothing is compared during four rounds of every clock after power-up, and glitches and crossings between clocks are not judged.
@@ -98,3 +98,22 @@ Weaknesses
      - The test waits for the commit to land on every unit before it looks at frames again. The exchanges in flight across the commit are checked by their link delays and ``PD_RESP_MISSED``.
    * - The CI form of ``bmc_ring`` sends exactly two Announces per port against its minimum of two.
      - The seed is fixed and the Announce period is about 30 µs, so the window always holds two, but the check has no margin. The full form runs twice as many intervals against a minimum of four, and in the last ``make test-full`` it sent five Announces and 14 Syncs per port against minimums of four and ten.
+   * - A ring frame queued for port 4 at 10 Gb/s can wait about 2.4 µs before it is read, behind the frames that port 4's reader has taken ahead.
+     - The reader takes frames ahead while they and the transmit FIFO hold at most 184 words, so that short frames followed by a long one keep line rate (buffer note, section Late binding). With 120 words the buffer testbench lost wire time. The interface specification gives the bound.
+   * - At the top level port 4 can be offered only about 5 Gb/s to send (two ring ports and the host), so its transmit line rate at 10 Gb/s is measured in the buffer testbench alone.
+     - ``xg_line_rate`` checks every frame on the XGMII whole, with gaps of 9 to 15 bytes and no underrun, but not a full wire. ``unit_bufq`` keeps port 4's wire 100 % busy in its fast egress phase.
+   * - A heavy patch load (every port 4 frame a held Sync read with metadata words 1 to 3, all of 61 to 65 bytes) takes idle slots ahead of port 4 and leaves its egress short of line rate.
+     - Patch writes have the first claim on idle slots. A trial of the buffer testbench saw port 4's wire 88 % busy in that case, which no test covers.
+   * - The receive link-fault rule counts four fault sequences within 128 columns. IEEE 802.3 clause 46 restarts its column count at every sequence, and the two readings can differ when sequences are spaced more than 32 columns apart.
+     - ``xg_fault`` and ``unit_xmac`` use only cases that both readings decide alike.
+   * - A timed frame on the XGMII always starts in lane 0 and starts the deficit idle count afresh.
+     - It keeps the start delay exact. The effect on the average gap of a run with many timed frames is not measured.
+   * - The idle flag of the GMII MAC waits 96 core cycles after its port closes before it reports idle.
+     - A frame whose preamble began just before the port closed would otherwise be missed. The bound comes from GMII timing.
+   * - Since the XGMII model was added to the harness, every seed of every top-level test draws other traffic than before.
+     - Each XGMII model takes seeds from the test thread. Earlier passes therefore say nothing about the current stimulus of a seed. ``quadbox_commit`` met a new case that way, which was a gap in the reference model.
+   * - The per-port frame context of the forwarding unit is not reset, and a field read before a port's first header is unknown in simulation.
+     - It holds data path values. The one field read at header time from it (the sequence number of cut-through copies) now comes from the frame's own header. No checker flags an unknown value entering the queue.
+   * - The 10 Gb/s reconfiguration seeds keep the RedBox interlinks about 9 % busy.
+     - The ring paces the traffic that reaches them.
+
