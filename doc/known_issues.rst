@@ -16,7 +16,15 @@ None. Every layout and equivalence target is met on this tree (Synthesis, sectio
 Failing tests
 -------------
 
-None. Every test in the lists of ``make test`` passes, and ``dv/tests/known_issues.txt`` names no test.
+These tests of ``make test`` fail on this tree. Each reproduces a fault of the RTL against the specification and will pass once the fault is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``bmc_storm_live_gm``
+     - While worse senders add Announces on the ports of a live better master and the buckets drop part of them, the better master's entry is lost. Pair 0 leaves SLAVE, the node claims master with its own identity and ``BMC_GM`` names it, against the rule that a storm of worse senders never pushes the best one out (Best master design note, section Foreign masters).
 
 Weaknesses
 ----------

@@ -22,6 +22,7 @@
 `include "tests/stepconv_tests.svh"
 `include "tests/clock_tests.svh"
 `include "tests/bmc_tests.svh"
+`include "tests/bmc_limit_tests.svh"
 `include "tests/gen_tests.svh"
 `include "tests/gm_tests.svh"
 `include "tests/step_interlink_tests.svh"
@@ -115,6 +116,7 @@ function automatic bit select_test(string name);
     "oc_failover": rsp_tb_env::budget = 4_000_000;
     "bmc_ring": rsp_tb_env::budget = 700_000;
     "bmc_storm": rsp_tb_env::budget = 400_000;
+    "bmc_storm_live_gm": rsp_tb_env::budget = 200_000;
     "gen_flood": rsp_tb_env::budget = 300_000;
     "gen_two_step_smoke": rsp_tb_env::budget = 300_000;
     "gen_two_step_slave": rsp_tb_env::budget = 600_000;
@@ -263,6 +265,7 @@ task automatic run_test(string name);
     "oc_failover": test_oc_failover();
     "bmc_ring": test_bmc_ring();
     "bmc_storm": test_bmc_storm();
+    "bmc_storm_live_gm": test_bmc_storm_live_gm();
     "gen_flood": test_gen_flood();
     "gen_two_step_smoke": test_gen_two_step_smoke();
     "gen_two_step_slave": test_gen_two_step_slave();

@@ -1,0 +1,205 @@
+// BEST MASTER UNDER THE RATE LIMIT
+
+// Ticks of 100 ns, so that a receipt timeout and several holdoffs fit into a short run
+localparam int BMC_FAST_TICK_CYCLES = 40;
+localparam int BMC_FAST_QUAL_TICKS = 100;
+localparam int BMC_FAST_TIMEOUT_TICKS = 60;
+localparam int BMC_FAST_HOLDOFF_TICKS = 20;
+localparam int BMC_FAST_SWEEP_TICKS = 5;
+localparam realtime BMC_FAST_TICK = 100ns;
+localparam bit [47:0] BMC_WORSE_MAC = 48'h0015_4E00_2001;
+
+// Timing and bucket of the best-master unit in ticks of 100 ns, then a restart of the unit on
+// `ports` so that it starts LISTENING under these settings.
+task automatic bmc_fast_settings(int node, bit [5:0] ports, int bucket_size, int bucket_ticks);
+  bmc_write(node, REG_BMC_CTRL, 32'h0);
+  bmc_write(node, REG_BMC_TICK, BMC_FAST_TICK_CYCLES - 1);
+  bmc_write(node, REG_BMC_QUAL, BMC_FAST_QUAL_TICKS);
+  bmc_write(node, REG_BMC_TIMEOUT, BMC_FAST_TIMEOUT_TICKS);
+  bmc_write(node, REG_BMC_HOLDOFF, BMC_FAST_HOLDOFF_TICKS);
+  bmc_write(node, REG_BMC_SWEEP, BMC_FAST_SWEEP_TICKS - 1);
+  bmc_write(node, REG_BMC_BUCKET, 32'(bucket_size) | (32'(bucket_ticks) << 16));
+  bmc_write(node, REG_BMC_CTRL, BMC_ENABLE | (32'(ports) << BMC_PORTS_LSB));
+endtask
+
+function automatic string bmc_state_name(bit [2:0] state);
+  return state < 5 ? PORT_STATE_NAMES[state] : $sformatf("state %0d", state);
+endfunction
+
+// One Announce of `sender` on both ring ports of pair 0, with one HSR sequence number
+function automatic void bmc_announce_pair0(rsp_model_pkg::rsp_model_gm sender);
+  rsp_model_pkg::rsp_model_frame frame = sender.announce($realtime);
+  for (int port = 0; port < 2; port++) begin
+    rsp_model_pkg::rsp_model_frame copy = frame.copy();
+    copy.insert_hsr_tag({3'd0, 1'(port)}, sender.hsr_seq);
+    ring_phy_send(0, port, copy, 12);
+  end
+  sender.hsr_seq++;
+endfunction
+
+// Announces of `sender` that the PHY models of ports 0 and 1 put on the line from `from` on
+function automatic int bmc_announces_from(bit [47:0] mac, realtime from, realtime to);
+  int count = 0;
+  for (int port = 0; port < 2; port++) begin
+    rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+    foreach (phy.delivered[i]) begin
+      rsp_model_pkg::rsp_model_frame frame;
+      if (phy.delivered[i].sfd_time < from || phy.delivered[i].sfd_time >= to) continue;
+      frame = rsp_model_pkg::rsp_model_probe::from_tb(phy.delivered[i]);
+      if (frame.is_ptp() && frame.ptp_msg() == 4'hB && frame.src() == mac) count++;
+    end
+  end
+  return count;
+endfunction
+
+// BMC_STORM_LIVE_GM
+// A better master (priority1 5) sends an Announce every 2.5 us on both ring ports of pair 0,
+// under a bucket of 2 tokens refilled every 2 us, which its own rate of 0.4 per us stays under.
+// Pair 0 must become SLAVE. Then four worse senders (priority1 50 to 149, a new identity from a
+// pool of 32 on every Announce) add one Announce every 8 us each on the same ports while the
+// better master goes on. A storm of worse senders never pushes the best one out (Best master
+// design note, section Foreign masters), so at every read of BMC_STATE both ports of pair 0
+// must stay SLAVE, the other four PASSIVE, and BMC_GM must name the better master. The buckets
+// must drop part of the storm, the unit must take at least as many Announces as the better
+// master sent, and once the storm ends nothing more may be dropped.
+task automatic test_bmc_storm_live_gm();
+  localparam int Senders = 4;
+  localparam int Pool = 32;
+  localparam int BucketSize = 2;
+  localparam int BucketTicks = 20;
+  localparam realtime BetterInterval = 2500ns;
+  localparam realtime WorseInterval = 8us;
+  localparam realtime Poll = 500ns;
+  localparam bit [17:0] BmcPair0Slave = 18'o444433;
+  realtime storm_time = 1us * test_count("storm_us", 60);
+  rsp_model_pkg::rsp_model_gm better = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd5);
+  rsp_model_pkg::rsp_model_gm worse[Pool];
+  rsp_model_pkg::rsp_model_bmc model = new();
+  rsp_model_pkg::model_gen_t gen = bmc_gen_settings(0, 8'd128);
+  bit better_running;
+  realtime better_at;
+  bit storm_running;
+  bit [31:0] taken[3];
+  bit [31:0] drops[3];
+  realtime storm_from;
+  realtime storm_until;
+  int samples = 0;
+  int left_slave = 0;
+  int wrong_gm = 0;
+  int better_sent;
+  int worse_sent = 0;
+
+  ring_start(1);
+  for (int k = 0; k < Pool; k++)
+    worse[k] = new(BMC_WORSE_MAC + 48'(k << 8), CLOCK_EPOCH_NS, 8'($urandom_range(50, 149)));
+  model.own   = gen.dataset;
+  model.ports = 6'h3F;
+  bmc_configure(0, 6'h3F, gen);
+  bmc_fast_settings(0, 6'h3F, BucketSize, BucketTicks);
+
+  // BETTER MASTER ALONE
+  better_running = 1'b1;
+  fork
+    while (better_running) begin
+      better_at = $realtime;
+      bmc_announce_pair0(better);
+      #(BetterInterval);
+    end
+  join_none
+  #((BMC_FAST_TIMEOUT_TICKS + 4 * BMC_FAST_HOLDOFF_TICKS) * BMC_FAST_TICK);
+  model.hear(0, better.dataset, {better.clock_id, 16'd1});
+  model.hear(1, better.dataset, {better.clock_id, 16'd1});
+  bmc_check_states("better master alone", 0, model);
+  rsp_tb_env::check(model.state[0] == STATE_SLAVE && model.state[1] == STATE_SLAVE,
+                    "the model does not make pair 0 SLAVE");
+
+  // Counters read halfway between two Announces of the better master
+  #(BetterInterval / 2);
+  bmc_read(0, REG_BMC_TAKEN, taken[0]);
+  bmc_read(0, REG_BMC_RATE_DROPS, drops[0]);
+  rsp_tb_env::check(drops[0] == 0, $sformatf(
+                    "BMC_RATE_DROPS is %0d with the better master alone at 0.4 Announces per us",
+                    drops[0]));
+
+  // STORM
+  storm_from = $realtime;
+  storm_until = storm_from + storm_time;
+  storm_running = 1'b1;
+  for (int sender = 0; sender < Senders; sender++) begin
+    automatic realtime phase = 1ns * $urandom_range(0, 7999);
+    fork
+      begin
+        #(phase);
+        while (storm_running) begin
+          bmc_announce_pair0(worse[$urandom_range(Pool - 1)]);
+          worse_sent++;
+          #(WorseInterval);
+        end
+      end
+    join_none
+  end
+  while ($realtime < storm_until) begin
+    bit [31:0] state;
+    bit [31:0] high;
+    bit [31:0] low;
+    bit good;
+    bmc_read(0, REG_BMC_STATE, state);
+    bmc_read(0, REG_BMC_GM_HI, high);
+    bmc_read(0, REG_BMC_GM_LO, low);
+    samples++;
+    good = state[24:0] == 25'(BmcPair0Slave) && {high, low} == better.clock_id;
+    if (!good) begin
+      string text = "";
+      for (int port = 0; port < 6; port++)
+        text = {text, port == 0 ? "" : "/", bmc_state_name(state[3*port+:3])};
+      if (state[2:0] != STATE_SLAVE || state[5:3] != STATE_SLAVE) left_slave++;
+      if ({high, low} != better.clock_id) wrong_gm++;
+      rsp_tb_log::error($sformatf(
+                        "storm: %0.1f us in, ports %s naming %016h, expected SLAVE/SLAVE/PASSIVE/PASSIVE/PASSIVE/PASSIVE naming the better master %016h",
+                        ($realtime - storm_from) / 1us,
+                        text,
+                        {high, low},
+                        better.clock_id
+                        ));
+    end
+    #(Poll);
+  end
+  storm_running = 1'b0;
+
+  // Counters once the last Announce of the storm has been taken, again between two Announces
+  // of the better master. Only copies whose SFD came before the last of them count as sent,
+  // since that one may still be on the line.
+  #2us;
+  begin
+    realtime last = better_at;
+    wait (better_at != last);
+  end
+  #(BetterInterval / 2);
+  bmc_read(0, REG_BMC_TAKEN, taken[1]);
+  bmc_read(0, REG_BMC_RATE_DROPS, drops[1]);
+  better_sent = bmc_announces_from(better.mac, storm_from, better_at);
+  rsp_tb_env::check(
+      drops[1] != drops[0], "storm: BMC_RATE_DROPS did not move, the storm was not limited");
+  rsp_tb_env::check(taken[1] - taken[0] >= better_sent, $sformatf(
+                    "storm: %0d Announces taken, fewer than the better master's %0d",
+                    taken[1] - taken[0],
+                    better_sent
+                    ));
+
+  // BETTER MASTER ALONE AGAIN
+  #(10 * BetterInterval);
+  bmc_read(0, REG_BMC_TAKEN, taken[2]);
+  bmc_read(0, REG_BMC_RATE_DROPS, drops[2]);
+  rsp_tb_env::check(drops[2] == drops[1], $sformatf(
+                    "after the storm: %0d more Announces of the better master alone were dropped",
+                    drops[2] - drops[1]));
+  bmc_check_states("after the storm", 0, model);
+  better_running = 1'b0;
+
+  $display(
+      "MEASURE bmc_storm_live_gm %0d worse and %0d better Announces in %0.0f us, %0d taken, %0d dropped, pair 0 left SLAVE in %0d of %0d samples, BMC_GM wrong in %0d",
+      worse_sent, better_sent, storm_time / 1us, taken[1] - taken[0], drops[1] - drops[0],
+      left_slave, samples, wrong_gm);
+  rsp_tb_env::check(left_slave == 0, $sformatf(
+                    "storm: pair 0 left SLAVE in %0d of %0d samples", left_slave, samples));
+endtask
