@@ -25,6 +25,8 @@ These tests of ``make test`` fail on this tree. Each reproduces a fault of the R
      - Failure
    * - ``bmc_storm_live_gm``
      - While worse senders add Announces on the ports of a live better master and the buckets drop part of them, the better master's entry is lost. Pair 0 leaves SLAVE, the node claims master with its own identity and ``BMC_GM`` names it, against the rule that a storm of worse senders never pushes the best one out (Best master design note, section Foreign masters).
+   * - ``pdelay_rx_reset_late``
+     - A receive reset that comes after the response of a peer delay exchange has come in leaves the exchange good. ``PD_RESP_MISSED`` does not move and the response's sample enters the filter at the next tick, where the interface specification (Peer delay, Link delay) makes an exchange missed when the port's receive domain was in reset at any time during it.
 
 Weaknesses
 ----------

@@ -770,6 +770,10 @@ These tests live in ``dv/tb/tests/pdelay_tests.svh``. Peer delay frames are chec
      - 1
      - With ``PD_LOST_LIMIT`` 3, port 0 loses five answers in a row and becomes invalid after the third, port 1 loses two and stays valid. Syncs from port 0 while it is invalid get ``LINK_DELAY``. Port 0 is valid again after the next answer, seeded with that sample. A receive reset of port 1 while its request waits costs exactly that exchange. ``PD_RESP_MISSED`` counts 5 and 3.
      - Peer delay, lost responses
+   * - ``pdelay_rx_reset_late``
+     - 1
+     - Port 2 measures a one-step peer that answers 1 µs after each request every 20 µs, over a cable of 23.5 ns, with a filter shift of 0. For one exchange the peer's cable is 323.5 ns, and the port's receive reset is held for 8 receive cycles 4 µs after that request, once its response is in. At the next tick ``PD_RESP_MISSED`` must move by one, and ``PD_SAMPLE``, ``PD_DELAY`` and the valid flag must keep the sample of the exchange before. A later exchange at 323.5 ns without a reset must show in ``PD_SAMPLE``, and move no miss.
+     - Peer delay, Link delay (receive reset during an exchange)
    * - ``pdelay_ring``
      - 4
      - Every ring port of the ring of four measures its link, with cables of 1 to 200 ns and transmit clocks at ±100 ppm. The link delay is compared with the mean time between the timestamp points of the two nodes taken from the PHY monitors. No peer delay frame is forwarded or reaches a host, ``UNIQUE`` and ``DUPLICATE`` of the ring ports stay still, and the counters equal the totals on the wire since reset (the first requests may find the neighbour not yet enabled).

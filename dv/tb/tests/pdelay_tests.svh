@@ -650,6 +650,132 @@ task automatic test_pdelay_lost();
                     "no Sync had its correctionField checked");
 endtask
 
+// SFD of the last Pdelay_Req that left a port of node 0, or -1 when none has
+function automatic realtime pd_last_request_at(int port);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, port);
+  for (int i = phy.received.size() - 1; i >= 0; i--) begin
+    rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+        phy.received[i]
+    );
+    if (frame.is_ptp() && frame.ptp_msg() == PTP_PDELAY_REQ) return phy.received[i].sfd_time;
+  end
+  return -1.0;
+endfunction
+
+// PDELAY_RX_RESET_LATE
+// Port 2 measures a one-step peer that answers 1 us after each request, over a cable of
+// 23.5 ns, with a filter shift of 0 so that PD_DELAY is the last good sample. For one exchange
+// the peer's cable is 323.5 ns, and the port's receive reset is held for 8 receive cycles 4 us
+// after that request, once the response is in. An exchange is missed when the port's receive
+// domain was in reset at any time during it (interface specification, Peer delay, Link delay),
+// so PD_RESP_MISSED must move by one at the next tick and PD_SAMPLE, PD_DELAY and the valid flag
+// must keep the 23.5 ns of the exchange before. A later exchange at 323.5 ns without a reset
+// must then show in PD_SAMPLE, so a sample of the reset exchange could not have gone unseen.
+task automatic test_pdelay_rx_reset_late();
+  localparam int Port = 2;
+  localparam int IntervalUs = 20;
+  localparam realtime Cable = 23.5ns;
+  localparam realtime FarCable = 323.5ns;
+  localparam realtime ResetAfter = 4us;
+  rsp_model_pkg::rsp_ptp_peer peer = new(0, Port, PD_PEER_BASE + 48'(Port));
+  pd_counts_t first;
+  pd_counts_t second;
+  longint delay;
+  longint sample;
+  bit valid;
+  realtime request_at;
+  int answered;
+
+  ring_start(1);
+  pd_configure(0, IntervalUs, 0, 3);
+  peer.cable = Cable;
+  peer.turnaround_low = 1us;
+  peer.turnaround_high = 1us;
+  peer.with_tag = 1'b1;
+  peer.path = 4'h1;
+  peer.start();
+  pd_peers[Port] = peer;
+  rsp_tb_env::apb(0).write_ok(REG_PD_CTRL, 32'h1 << Port);
+  #(4 * IntervalUs * 1us);
+  pd_valid(0, Port, valid);
+  rsp_tb_env::check(valid, "p2: link delay not valid before the reset");
+  pd_check_delay(0, Port, Cable, PD_BOUND, 0, delay);
+
+  // The exchange before: answered at the short cable, then the cable grows for the next one
+  begin
+    int seen = peer.requests_seen;
+    wait (peer.requests_seen > seen);
+  end
+  answered = peer.answered;
+  wait (peer.answered > answered);
+  peer.cable = FarCable;
+  pd_read_counts(0, Port, first);
+
+  // The exchange with the reset, 4 us after its request and well after its response
+  begin
+    int seen = peer.requests_seen;
+    wait (peer.requests_seen > seen);
+  end
+  request_at = pd_last_request_at(Port);
+  answered = peer.answered;
+  #(request_at + ResetAfter - $realtime);
+  rsp_tb_env::check(peer.answered == answered + 1, $sformatf(
+                    "p2: the peer answered %0d requests by the reset, expected %0d",
+                    peer.answered - answered, 1));
+  rsp_tb_env::node(0).reset_rx(Port, 8);
+  peer.cable = Cable;
+
+  // Its tick, and a little more
+  #(request_at + IntervalUs * 1us + 2us - $realtime);
+  pd_read_counts(0, Port, second);
+  pd_read(0, Port, REG_PD_DELAY, delay);
+  pd_read(0, Port, REG_PD_SAMPLE, sample);
+  pd_valid(0, Port, valid);
+  $display(
+      "MEASURE pdelay_rx_reset_late PD_RESP_MISSED +%0d, PD_RESP_RCVD +%0d, PD_SAMPLE %0.3f ns, PD_DELAY %0.3f ns after the exchange with a receive reset",
+      second.missed - first.missed, second.resp_rcvd - first.resp_rcvd,
+      real'(int'(sample)) / 65536.0, real'(int'(delay)) / 65536.0);
+  rsp_tb_env::check(second.missed - first.missed == 1, $sformatf(
+                    "p2: PD_RESP_MISSED moved by %0d over an exchange whose receive domain was reset 4 us after its request, expected 1",
+                    second.missed - first.missed));
+  rsp_tb_env::check(valid, "p2: link delay invalid after one exchange missed with PD_LOST_LIMIT 3");
+  pd_check_delay(0, Port, Cable, PD_BOUND, 0, delay);
+
+  // An exchange at the long cable with no reset is taken
+  begin
+    int seen = peer.requests_seen;
+    wait (peer.requests_seen > seen);
+  end
+  answered = peer.answered;
+  wait (peer.answered > answered);
+  peer.cable = FarCable;
+  begin
+    int seen = peer.requests_seen;
+    wait (peer.requests_seen > seen);
+  end
+  answered = peer.answered;
+  wait (peer.answered > answered);
+  peer.cable = Cable;
+  request_at = pd_last_request_at(Port);
+  #(request_at + IntervalUs * 1us + 2us - $realtime);
+  pd_valid(0, Port, valid);
+  rsp_tb_env::check(valid, "p2: link delay invalid after the exchange at the long cable");
+  pd_read(0, Port, REG_PD_SAMPLE, sample);
+  rsp_tb_env::check(
+      real'(int'(sample)) / 65536.0 - FarCable / 1ns <= PD_BOUND / 1ns &&
+                    FarCable / 1ns - real'(int'(sample)) / 65536.0 <= PD_BOUND / 1ns,
+      $sformatf(
+      "p2: PD_SAMPLE %0.3f ns after an exchange at the long cable, expected %0.3f ns",
+      real'(int'(sample)) / 65536.0,
+      FarCable / 1ns
+      ));
+  pd_read_counts(0, Port, first);
+  rsp_tb_env::check(first.missed == second.missed, $sformatf(
+                    "p2: PD_RESP_MISSED moved by %0d over exchanges without a reset",
+                    first.missed - second.missed));
+  pd_wind_down(0);
+endtask
+
 // RING OF FOUR
 
 // Mean time from the transmit timestamp point of the peer to the receive timestamp point of this
