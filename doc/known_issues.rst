@@ -27,6 +27,8 @@ These tests of ``make test`` fail on this tree. Each reproduces a fault of the R
      - While worse senders add Announces on the ports of a live better master and the buckets drop part of them, the better master's entry is lost. Pair 0 leaves SLAVE, the node claims master with its own identity and ``BMC_GM`` names it, against the rule that a storm of worse senders never pushes the best one out (Best master design note, section Foreign masters).
    * - ``pdelay_rx_reset_late``
      - A receive reset that comes after the response of a peer delay exchange has come in leaves the exchange good. ``PD_RESP_MISSED`` does not move and the response's sample enters the filter at the next tick, where the interface specification (Peer delay, Link delay) makes an exchange missed when the port's receive domain was in reset at any time during it.
+   * - ``time_set_exact``
+     - After a ``TIME_SET`` the PTP time runs half a nanosecond behind the value written plus the time elapsed since. A set of 100.000001000 s at ``FREQ_ADJ`` 0 reads 1,002, 1,004, 1,007, 1,009 and 1,012 ns in snapshots 3 to 7 cycles after the set pulse, where 1,002, 1,005, 1,007, 1,010 and 1,012 ns are due (interface specification, Ordinary clock, and Time base design note, section Set).
 
 Weaknesses
 ----------

@@ -193,6 +193,9 @@ These tests need one switch. Each runs in 2 to 5 s in the simulator.
    * - ``ts_accuracy``
      - Ports 0 to 3 run at +100, -100, +100 and -100 ppm with random phases, ``FREQ_ADJ`` is +50 ppm and port 3 has an ``RX_LATENCY`` of 5.5 ns. The residence counter is modelled from the reset edge (zero after the last edge with ``rst_n`` low, 2.5 ns x (1 + ``FREQ_ADJ`` x 2^-40) a cycle). Two snapshots must match the model, and the ``rx_res`` of 64 status beats must be within ±1.25 ns of the SFD edges the PHY models saw. The worst error is printed.
      - Timestamps, time counters
+   * - ``time_set_exact``
+     - Sets of the PTP time at ``FREQ_ADJ`` 0, +2^30 and -54,975,581 (-50 ppm), two of them just below a second, each followed by a snapshot 3 to 7, about 200 and about 400 cycles after the set pulse. Every snapshot must hold exactly the value written plus the increments of the cycles since, in whole ns. The set pulse is taken to reach the time base one cycle after the first access-phase cycle of the ``TIME_SET`` write, which loads the value at the end of that cycle with a zero fraction and shows it for two cycles, and the snapshot holds the time of the first access-phase cycle of its write.
+     - Ordinary clock (set), Time base design note
    * - ``reset_core``
      - A core reset while port 1 transmits a host frame, port 0 receives and port 2 forwards tagged frames to port 3. ``pready`` and ``s_axis_tready`` are low from the first edge of the reset, an ID read in the first cycle after it answers at once, registers and counters are back at reset, ``s_axis_tready`` stays low through the init phase, and every frame on the wire or at the host is whole or cut with the complement of its FCS. Every host frame taken after the reset leaves whole, and new traffic afterwards is complete.
      - Core reset, DR3

@@ -241,3 +241,108 @@ task automatic test_time_set_slew();
           1_000_000_000 - (SetNs + phase), pulses, longest_run));
   end
 endtask
+
+// Sets the PTP time, waits `wait_cycles` core clock edges and takes a snapshot. Returns the
+// snapshot's PTP time and the core cycles from the set pulse to the snapshot, taken from the
+// first access-phase edges of the two writes.
+task automatic time_set_snap(bit [47:0] set_sec, bit [31:0] set_ns, int wait_cycles,
+                             output int cycles, output bit [47:0] sec, output bit [31:0] ns);
+  rsp_apb_master apb = rsp_tb_env::apb(0);
+  rsp_node sw = rsp_tb_env::node(0);
+  realtime set_edge;
+  realtime snap_edge;
+  bit [31:0] value[3];
+  apb.write_ok(REG_SET_SEC_HI, 32'(set_sec[47:32]));
+  apb.write_ok(REG_SET_SEC_LO, set_sec[31:0]);
+  apb.write_ok(REG_SET_NS, set_ns);
+  apb.write_ok(REG_TIME_SET, 32'h1);
+  set_edge = apb.last_done - (apb.last_cycles - 1) * 2.5ns;
+  sw.cycles(wait_cycles);
+  apb.write_ok(REG_TIME_SNAP, 32'h1);
+  snap_edge = apb.last_done - (apb.last_cycles - 1) * 2.5ns;
+  apb.read_ok(REG_SNAP_SEC_HI, value[0]);
+  apb.read_ok(REG_SNAP_SEC_LO, value[1]);
+  apb.read_ok(REG_SNAP_NS, value[2]);
+  cycles = int'((snap_edge - set_edge) / 2.5ns + 0.5);
+  sec = {value[0][15:0], value[1]};
+  ns = value[2];
+endtask
+
+// PTP time of a snapshot `cycles` core cycles after the first access-phase cycle of a TIME_SET
+// write. The snapshot holds the time of the first access-phase cycle of its TIME_SNAP write. The
+// set pulse is registered from the write like every other written setting, which applies from
+// the next cycle, so it reaches the time base one cycle after the TIME_SET access. The time base
+// loads the value with a zero fraction at the edge that ends the pulse cycle, shows it for two
+// cycles and then adds one increment of 2.5 ns x 2^48 + 640 x FREQ_ADJ, in units of 2^-48 ns,
+// per cycle (Time base design note, sections Set and Counting). The snapshot therefore holds
+// the value written plus (cycles - 3) increments, with the nanoseconds wrapping into the seconds
+// at 10^9 and the seconds at 2^48.
+function automatic void time_after_set(bit [47:0] set_sec, bit [31:0] set_ns, int freq_adj,
+                                       int cycles, output bit [47:0] sec, output bit [31:0] ns);
+  longint increment = 64'd2_500 * (64'd1 << 48) / 1000 + 64'd640 * longint'(freq_adj);
+  longint total = longint'(set_ns) + (cycles < 3 ? 0 : (longint'(cycles - 3) * increment) >>> 48);
+  sec = set_sec + 48'(total / 1_000_000_000);
+  ns = 32'(total % 1_000_000_000);
+endfunction
+
+// TIME_SET_EXACT
+// After a TIME_SET the PTP time is exactly the value written plus the time elapsed since, at
+// the rate of FREQ_ADJ (interface specification, Ordinary clock). Sets of several values, at
+// FREQ_ADJ 0, +2^30 and -50 ppm, each followed by a snapshot 3 to 7 cycles after the set pulse
+// and by one about 200 and 400 cycles after it, must give the exact time of time_after_set in
+// whole ns.
+task automatic test_time_set_exact();
+  typedef struct {
+    bit [47:0] sec;
+    bit [31:0] ns;
+    int freq_adj;
+  } time_case_t;
+  time_case_t cases[$] = '{
+      '{48'd100, 32'd1_000, 0},
+      '{48'h1_2345_6789, 32'd999_999_997, 0},
+      '{48'd7, 32'd500_000_000, 1 << 30},
+      '{48'd7, 32'd999_999_990, 1 << 30},
+      '{48'h0000_FFFF_FFFF, 32'd123_456_789, -54_975_581}
+  };
+  int waits[$] = '{1, 2, 3, 4, 5, 200, 400};
+  rsp_apb_master apb = rsp_tb_env::apb(0);
+  bit covered[int];
+  int wrong = 0;
+  int snapshots = 0;
+
+  bring_up(0);
+  foreach (cases[c]) begin
+    apb.write_ok(REG_FREQ_ADJ, 32'(cases[c].freq_adj));
+    foreach (waits[w]) begin
+      int cycles;
+      bit [47:0] sec;
+      bit [31:0] ns;
+      bit [47:0] expected_sec;
+      bit [31:0] expected_ns;
+      time_set_snap(cases[c].sec, cases[c].ns, waits[w], cycles, sec, ns);
+      time_after_set(cases[c].sec, cases[c].ns, cases[c].freq_adj, cycles, expected_sec,
+                     expected_ns);
+      covered[cycles] = 1'b1;
+      snapshots++;
+      if (sec != expected_sec || ns != expected_ns) begin
+        wrong++;
+        rsp_tb_log::error($sformatf(
+                          "TIME_SET %0d.%09d s at FREQ_ADJ %0d, snapshot %0d cycles after the set pulse: %0d.%09d s, expected %0d.%09d s",
+                          cases[c].sec,
+                          cases[c].ns,
+                          cases[c].freq_adj,
+                          cycles - 1,
+                          sec,
+                          ns,
+                          expected_sec,
+                          expected_ns
+                          ));
+      end
+    end
+  end
+  for (int cycles = 4; cycles <= 8; cycles++)
+    rsp_tb_env::check(covered.exists(cycles), $sformatf(
+                      "no snapshot came %0d cycles after a TIME_SET access", cycles));
+  $display("MEASURE time_set_exact %0d of %0d snapshots after a set off the exact time", wrong,
+           snapshots);
+endtask
