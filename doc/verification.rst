@@ -196,6 +196,9 @@ These tests need one switch. Each runs in 2 to 5 s in the simulator.
    * - ``time_set_exact``
      - Sets of the PTP time at ``FREQ_ADJ`` 0, +2^30 and -54,975,581 (-50 ppm), two of them just below a second, each followed by a snapshot 3 to 7, about 200 and about 400 cycles after the set pulse. Every snapshot must hold exactly the value written plus the increments of the cycles since, in whole ns. The set pulse is taken to reach the time base one cycle after the first access-phase cycle of the ``TIME_SET`` write, which loads the value at the end of that cycle with a zero fraction and shows it for two cycles, and the snapshot holds the time of the first access-phase cycle of its write.
      - Ordinary clock (set), Time base design note
+   * - ``time_seconds_wrap``
+     - A set of 2^48 - 1 s and 999,999,900 ns, and a snapshot about 200 cycles later, must read 0 s and the exact nanoseconds that the set rule gives, with no bound assertion of the design failing on the way. After a second set to 999,999,901 ns with ``PULSE_WIDTH`` 100 ns, ``pps`` must rise once, within one cycle of the edge after the cycle in which the seconds wrapped, and stay high for exactly 40 cycles.
+     - Time registers (48-bit seconds), Time base design note
    * - ``reset_core``
      - A core reset while port 1 transmits a host frame, port 0 receives and port 2 forwards tagged frames to port 3. ``pready`` and ``s_axis_tready`` are low from the first edge of the reset, an ID read in the first cycle after it answers at once, registers and counters are back at reset, ``s_axis_tready`` stays low through the init phase, and every frame on the wire or at the host is whole or cut with the complement of its FCS. Every host frame taken after the reset leaves whole, and new traffic afterwards is complete.
      - Core reset, DR3

@@ -243,13 +243,13 @@ task automatic test_time_set_slew();
 endtask
 
 // Sets the PTP time, waits `wait_cycles` core clock edges and takes a snapshot. Returns the
-// snapshot's PTP time and the core cycles from the set pulse to the snapshot, taken from the
-// first access-phase edges of the two writes.
+// snapshot's PTP time, the edge that ends the first access-phase cycle of the TIME_SET write,
+// and the core cycles from there to the same edge of the TIME_SNAP write.
 task automatic time_set_snap(bit [47:0] set_sec, bit [31:0] set_ns, int wait_cycles,
-                             output int cycles, output bit [47:0] sec, output bit [31:0] ns);
+                             output int cycles, output bit [47:0] sec, output bit [31:0] ns,
+                             output realtime set_edge);
   rsp_apb_master apb = rsp_tb_env::apb(0);
   rsp_node sw = rsp_tb_env::node(0);
-  realtime set_edge;
   realtime snap_edge;
   bit [31:0] value[3];
   apb.write_ok(REG_SET_SEC_HI, 32'(set_sec[47:32]));
@@ -319,7 +319,8 @@ task automatic test_time_set_exact();
       bit [31:0] ns;
       bit [47:0] expected_sec;
       bit [31:0] expected_ns;
-      time_set_snap(cases[c].sec, cases[c].ns, waits[w], cycles, sec, ns);
+      realtime set_edge;
+      time_set_snap(cases[c].sec, cases[c].ns, waits[w], cycles, sec, ns, set_edge);
       time_after_set(cases[c].sec, cases[c].ns, cases[c].freq_adj, cycles, expected_sec,
                      expected_ns);
       covered[cycles] = 1'b1;
@@ -345,4 +346,92 @@ task automatic test_time_set_exact();
                       "no snapshot came %0d cycles after a TIME_SET access", cycles));
   $display("MEASURE time_set_exact %0d of %0d snapshots after a set off the exact time", wrong,
            snapshots);
+endtask
+
+// TIME_SECONDS_WRAP
+// The seconds are 48 bits and any value may be set, so the PTP time wraps from 2^48 - 1 s to
+// 0 s. A set of 2^48 - 1 s and 999,999,900 ns and a snapshot about 200 cycles later must read
+// 0 s and the exact nanoseconds of time_after_set, with no assertion of the design on the way.
+// A second set to 999,999,901 ns, with PULSE_WIDTH 100 ns, must give one pps pulse, rising at
+// the edge after the cycle in which the seconds wrapped and falling at the edge after the first
+// cycle with the nanoseconds at 100 or more, 40 cycles later (Time base design note, section
+// Pulses). By time_after_set the wrap shows in the snapshot of cycle 43 after the TIME_SET
+// access. The rise is allowed one cycle either side of that edge, because the release 1.1 RTL
+// raises pps one cycle before it and the register description does not tie the snapshot to the
+// time base's own outputs to the cycle. Both set values give the same outcome with the time a
+// fraction of a nanosecond off.
+task automatic test_time_seconds_wrap();
+  localparam bit [47:0] LastSecond = 48'hFFFF_FFFF_FFFF;
+  localparam int PulseWidth = 100;
+  rsp_apb_master apb = rsp_tb_env::apb(0);
+  rsp_node sw = rsp_tb_env::node(0);
+  int cycles;
+  bit [47:0] sec;
+  bit [31:0] ns;
+  bit [47:0] expected_sec;
+  bit [31:0] expected_ns;
+  realtime set_edge;
+  realtime rises[$];
+  realtime falls[$];
+  bit watching;
+
+  bring_up(0);
+  apb.write_ok(REG_FREQ_ADJ, 32'h0);
+  apb.write_ok(REG_PULSE_WIDTH, 32'(PulseWidth));
+
+  // ACROSS THE WRAP
+  time_set_snap(LastSecond, 32'd999_999_900, 201, cycles, sec, ns, set_edge);
+  time_after_set(LastSecond, 32'd999_999_900, 0, cycles, expected_sec, expected_ns);
+  $display("MEASURE time_seconds_wrap %0d cycles after the set pulse: %0d.%09d s", cycles - 1,
+           sec, ns);
+  rsp_tb_env::check(expected_sec == 0, "the expected time did not wrap, the test is wrong");
+  rsp_tb_env::check(sec == expected_sec && ns == expected_ns, $sformatf(
+                    "TIME_SET of 2^48 - 1 s and 999999900 ns, snapshot %0d cycles after the set pulse: %0d.%09d s, expected %0d.%09d s",
+                    cycles - 1,
+                    sec,
+                    ns,
+                    expected_sec,
+                    expected_ns
+                    ));
+
+  // PPS AT THE WRAP
+  watching = 1'b1;
+  fork
+    begin
+      bit last = sw.vif.pps;
+      while (watching) begin
+        @(negedge sw.vif.clk);
+        if (sw.vif.pps && !last) rises.push_back($realtime - 1.25ns);
+        if (!sw.vif.pps && last) falls.push_back($realtime - 1.25ns);
+        last = sw.vif.pps;
+      end
+    end
+  join_none
+  time_set_snap(LastSecond, 32'd999_999_901, 301, cycles, sec, ns, set_edge);
+  time_after_set(LastSecond, 32'd999_999_901, 0, cycles, expected_sec, expected_ns);
+  rsp_tb_env::check(sec == expected_sec && ns == expected_ns, $sformatf(
+                    "TIME_SET of 2^48 - 1 s and 999999901 ns, snapshot %0d cycles after the set pulse: %0d.%09d s, expected %0d.%09d s",
+                    cycles - 1,
+                    sec,
+                    ns,
+                    expected_sec,
+                    expected_ns
+                    ));
+  sw.cycles(100);
+  watching = 1'b0;
+  foreach (rises[i]) rises[i] = (rises[i] - set_edge) / 2.5ns;
+  foreach (falls[i]) falls[i] = (falls[i] - set_edge) / 2.5ns;
+  $display("MEASURE time_seconds_wrap pps rose %p and fell %p cycles after the TIME_SET access",
+           rises, falls);
+  rsp_tb_env::check(rises.size() == 1 && falls.size() == 1, $sformatf(
+                    "pps rose %0d and fell %0d times across the wrap of the seconds, expected once each",
+                    rises.size(), falls.size()));
+  if (rises.size() == 1 && falls.size() == 1) begin
+    rsp_tb_env::check(rises[0] > 41.9 && rises[0] < 43.1, $sformatf(
+                      "pps rose %0.1f cycles after the TIME_SET access, at the wrap of the seconds in cycle 43 expected",
+                      rises[0]));
+    rsp_tb_env::check(falls[0] - rises[0] > 39.9 && falls[0] - rises[0] < 40.1, $sformatf(
+                      "pps high for %0.1f cycles after the wrap, 40 expected for 100 ns",
+                      falls[0] - rises[0]));
+  end
 endtask
