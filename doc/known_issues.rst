@@ -31,6 +31,8 @@ These tests of ``make test`` fail on this tree. Each reproduces a fault of the R
      - After a ``TIME_SET`` the PTP time runs half a nanosecond behind the value written plus the time elapsed since. A set of 100.000001000 s at ``FREQ_ADJ`` 0 reads 1,002, 1,004, 1,007, 1,009 and 1,012 ns in snapshots 3 to 7 cycles after the set pulse, where 1,002, 1,005, 1,007, 1,010 and 1,012 ns are due (interface specification, Ordinary clock, and Time base design note, section Set).
    * - ``time_seconds_wrap``
      - When the 48-bit seconds wrap from 2^48 - 1 to 0, the bound checker of the time base fails its assertion that the PTP time never goes back (``a_ptp_never_back``), although the seconds are 48 bits, any value may be set and the wrap is legal. The time itself reads 0 s and 402 ns as due.
+   * - ``bmc_bucket_resize``
+     - A write that lowers ``BMC_BUCKET.SIZE`` below the tokens a bucket holds, while the unit runs, fails the best-master checker's assertion that no bucket holds more than its size (``a_bucket_limit``) on every port in the cycle the new size arrives, although a write to a setting applies from the next cycle.
 
 Weaknesses
 ----------

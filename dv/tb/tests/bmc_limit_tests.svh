@@ -203,3 +203,100 @@ task automatic test_bmc_storm_live_gm();
   rsp_tb_env::check(left_slave == 0, $sformatf(
                     "storm: pair 0 left SLAVE in %0d of %0d samples", left_slave, samples));
 endtask
+
+// BMC_BUCKET_RESIZE
+// The unit runs on all six ports in ticks of 100 ns with buckets of 8 tokens refilled every
+// tick, while four senders put one Announce every 2 us on each ring port, which the buckets never
+// drop. After 5 us BMC_BUCKET is written to 1 token while those Announces go on. A write to a
+// setting applies from the next cycle, so the unit must go on with no bound assertion of the
+// design failing. The refill then slows to one token every 20 us, and after 50 us of quiet,
+// in which port 0's bucket fills to its one token, a burst of 6 Announces comes back to back on
+// port 0 within 6 us. The bucket gives its one token and at most one refill, so 4 or 5 of the
+// burst must be dropped, where a bucket of 8 would drop none.
+task automatic test_bmc_bucket_resize();
+  localparam int Senders = 4;
+  localparam int Burst = 6;
+  localparam int NewSize = 1;
+  localparam int SlowTicks = 200;
+  rsp_model_pkg::rsp_model_gm sender[Senders];
+  rsp_model_pkg::model_gen_t gen = bmc_gen_settings(0, 8'd128);
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, 0);
+  bit running;
+  bit [31:0] drops[3];
+  int from;
+  realtime first_at;
+  realtime last_at;
+  int count = 0;
+  int low;
+  int high;
+
+  ring_start(1);
+  for (int k = 0; k < Senders; k++)
+    sender[k] = new(CLOCK_BACKUP_MAC + 48'(k << 8), CLOCK_EPOCH_NS, 8'(60 + k));
+  bmc_configure(0, 6'h3F, gen);
+  bmc_fast_settings(0, 6'h3F, 8, 1);
+
+  // SLOW ANNOUNCES UNDER 8 TOKENS
+  running = 1'b1;
+  for (int k = 0; k < Senders; k++) begin
+    automatic int index = k;
+    fork
+      begin
+        #(500ns * index);
+        while (running) begin
+          rsp_model_pkg::rsp_model_frame frame = sender[index].announce($realtime);
+          for (int port = 0; port < 4; port++) begin
+            rsp_model_pkg::rsp_model_frame copy = frame.copy();
+            copy.insert_hsr_tag({3'd0, 1'(port)}, sender[index].hsr_seq);
+            ring_phy_send(0, port, copy, 12);
+          end
+          sender[index].hsr_seq++;
+          #2us;
+        end
+      end
+    join_none
+  end
+  #5us;
+  bmc_read(0, REG_BMC_RATE_DROPS, drops[0]);
+  rsp_tb_env::check(drops[0] == 0, $sformatf(
+                    "BMC_RATE_DROPS is %0d with one Announce every 2 us per port under 8 tokens",
+                    drops[0]));
+
+  // DOWN TO ONE TOKEN
+  bmc_write(0, REG_BMC_BUCKET, 32'(NewSize) | (32'd1 << 16));
+  #5us;
+  running = 1'b0;
+  bmc_write(0, REG_BMC_BUCKET, 32'(NewSize) | (32'(SlowTicks) << 16));
+  #50us;
+  bmc_read(0, REG_BMC_RATE_DROPS, drops[1]);
+
+  // BURST ON PORT 0
+  from = phy.delivered.size();
+  for (int i = 0; i < Burst; i++) begin
+    rsp_model_pkg::rsp_model_frame frame = sender[0].announce($realtime);
+    frame.insert_hsr_tag(4'h0, sender[0].hsr_seq++);
+    ring_phy_send(0, 0, frame, 12);
+  end
+  phy.wait_idle(50us);
+  #3us;
+  bmc_read(0, REG_BMC_RATE_DROPS, drops[2]);
+
+  for (int i = from; i < phy.delivered.size(); i++) begin
+    if (count == 0) first_at = phy.delivered[i].sfd_time;
+    last_at = phy.delivered[i].sfd_time;
+    count++;
+  end
+  rsp_tb_env::check(count == Burst, $sformatf("%0d of %0d Announces of the burst went in", count,
+                                              Burst));
+  rsp_tb_env::check(last_at - first_at < SlowTicks * BMC_FAST_TICK / 2,
+                    "the burst took longer than half a refill");
+  high = Burst - NewSize;
+  low = high - 1;
+  $display(
+      "MEASURE bmc_bucket_resize %0d Announces in %0.3f us after the resize to %0d token, %0d dropped, %0d to %0d expected",
+      count, (last_at - first_at) / 1us, NewSize, drops[2] - drops[1], low, high);
+  rsp_tb_env::check(
+      int'(drops[2] - drops[1]) >= low && int'(drops[2] - drops[1]) <= high, $sformatf(
+      "after BMC_BUCKET fell to %0d token, %0d of a burst of %0d Announces were dropped, %0d to %0d expected",
+      NewSize, drops[2] - drops[1], Burst, low, high));
+endtask
