@@ -10,13 +10,24 @@ Time in this unit is counted in ticks of ``BMC_TICK`` + 1 core cycles. Every tim
 Foreign masters
 ---------------
 
-An Announce record (``ptp_rec_t`` with ``msg_type`` Announce) is taken from a GMII port when the unit is enabled, the port's bit is set in ``BMC_PORTS``, its ``domain`` equals ``BMC_DOMAIN``, its sender's clockIdentity (``src_port_id[79:16]``) is not this node's clock identity, and the port's token bucket holds a token. Each port has a bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. An Announce that finds the bucket empty is dropped from the comparison and counted in ``BMC_RATE_DROPS``. The forwarding of Announces is never affected.
+An Announce record (``ptp_rec_t`` with ``msg_type`` Announce) is taken from a GMII port when the unit is enabled, the port's bit is set in ``BMC_PORTS``, its ``domain`` equals ``BMC_DOMAIN``, its sender's clockIdentity (``src_port_id[79:16]``) is not this node's clock identity, and the rate limit below lets it pass.
 
-Each port keeps two entries. An Announce whose ``src_port_id`` matches an entry updates it. Otherwise it takes an empty entry. When both are full, it replaces the worse of the two (by the key below) only if it ranks above that entry, and is dropped otherwise. A storm of worse senders therefore never pushes the best one out, and a dead sender leaves at its receipt timeout. An entry holds the sender's port identity, the Announce's dataset (priority1, clockClass, clockAccuracy, offsetScaledLogVariance, priority2, grandmasterIdentity, stepsRemoved), a count and the tick it was last heard.
+Each port keeps two entries. An Announce whose ``src_port_id`` matches an entry updates it. Otherwise it takes an empty entry. When both are full, it replaces the worse of the two (by the key below) only if it ranks above that entry, and is dropped otherwise. A dead sender leaves at its receipt timeout. An entry holds the sender's port identity, the Announce's dataset (priority1, clockClass, clockAccuracy, offsetScaledLogVariance, priority2, grandmasterIdentity, stepsRemoved), a count and the tick it was last heard.
 
 - The count is 1 for a new entry. An update within ``BMC_QUAL_TICKS`` of the last one adds one, up to 3. A later update sets it to 1.
 - An entry is qualified when its count is at least 2 and it was heard within ``BMC_TIMEOUT_TICKS`` (the Announce receipt timeout).
 - An entry not heard for ``BMC_TIMEOUT_TICKS`` is removed by the next sweep.
+
+Rate limit
+----------
+
+Each port has a token bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. The limit applies only to new senders that would not lead the port's table:
+
+- An Announce whose sender holds one of the port's entries passes without a token, even when its dataset has become worse.
+- An Announce that ranks above every entry of the port passes without a token. This is always the case on an empty table.
+- Any other Announce uses a token. When the bucket is empty it is dropped from the comparison and counted in ``BMC_RATE_DROPS``.
+
+A storm of worse senders with changing identities is therefore held to the bucket's rate, while the senders already in the table, the live grandmaster among them, keep their entries fresh. It can neither push the best sender out of the table nor starve it of tokens. A better master first heard during a storm is taken at once. The forwarding of Announces is never affected.
 
 Comparison
 ----------
@@ -71,9 +82,18 @@ Counters: Announces compared, Announces dropped by the rate limit, port state ch
 Timing
 ------
 
-A record updates its port's entries in one cycle, so all six ports take an Announce in every cycle. The sweep compares one 211-bit key per cycle against the running best, split into three chunks whose less-than and equal flags are registered before they are combined, so a pass of 12 entries takes 14 cycles and a whole sweep under 40. The token buckets and the state timers are per-port counters.
+A record updates its port's entries in one cycle, so all six ports take an Announce in every cycle. The rate limit uses the two key compares that place a new sender in the table, so it adds no compare to that cycle. The sweep compares one 211-bit key per cycle against the running best, split into three chunks whose less-than and equal flags are registered before they are combined, so a pass of 12 entries takes 14 cycles and a whole sweep under 40. The token buckets and the state timers are per-port counters.
 
 Verification
 ------------
 
-The unit testbench in ``dv/unit/bmc`` drives Announce records on all six ports from a set of periodic sources and keeps its own model of the table, the key order and the decision. After each change of the sources it waits for the timeout, the claim holdoff and one held-off port change, and then checks every port state, the grandmaster identity and the grandmaster flag against the model. Its cases are a grandmaster seen on both ports of pair 0, a better grandmaster appearing on pair 1 and failing again, a grandmaster behind an interlink, the failure of every grandmaster (the claim must come no earlier than the timeout plus the holdoff), a storm of eight backup masters on every port at one Announce per tick each (some must be dropped by the buckets, and the best backup must win once the storm calms), a slave-only node, and ports taken out of service. A monitor checks that no port changes state twice within the holdoff. ``rsp_bmc_chk`` checks the same limit, that no bucket holds more than its size, that slaves are in service, and that a node is never grandmaster and slave at once.
+The unit testbench in ``dv/unit/bmc`` drives Announce records on all six ports from a set of periodic sources and keeps its own model of the table, the key order and the decision. After each change of the sources it waits for the timeout, the claim holdoff and one held-off port change, and then checks every port state, the grandmaster identity and the grandmaster flag against the model. Its cases are a grandmaster seen on both ports of pair 0, a better grandmaster appearing on pair 1 and failing again, a grandmaster behind an interlink, the failure of every grandmaster (the claim must come no earlier than the timeout plus the holdoff), a storm of eight backup masters on every port at one Announce per tick each (some must be dropped by the buckets, and the best backup must win once the storm calms), a slave-only node, and ports taken out of service.
+
+The model takes each record only when the unit did not drop it, and it counts as a failure every drop of an Announce whose sender is in its table or that ranks above every entry. Further cases cover the rate limit:
+
+- a better master on pair 0 with a bucket of two tokens refilled once per Announce interval, and four worse senders of changing identity at one Announce per tick on the same ports (pair 0 must stay SLAVE to it at every tick for 60 ticks, and the new senders taken must stay within the bucket),
+- a better master first heard during that storm, which must be followed within two intervals, and its priority then lowered below the first master, whose entry must follow at once,
+- two relays of the first master's dataset with a lower and a higher sender identity,
+- a bucket of no tokens, where the first sender fills the empty table, a better newcomer is taken and every Announce of a worse newcomer is dropped.
+
+A monitor checks that no port changes state twice within the holdoff. ``rsp_bmc_chk`` checks the same limit, that no bucket holds more than its size, that an Announce from a sender in the table or ranking above every entry is never dropped, that any other Announce is taken only with a token, that slaves are in service, and that a node is never grandmaster and slave at once.

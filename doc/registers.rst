@@ -1440,7 +1440,7 @@ Best-master registers
      - SIZE
      - RW
      - 0x8
-     - tokens a port's bucket holds at most
+     - tokens a port's bucket holds at most, one used by each Announce of a new sender that does not rank above the port's entries
    * -
      -
      - 31:16
@@ -1489,7 +1489,7 @@ Best-master registers
      - COUNT
      - RO
      - 0x0
-     - Announces dropped by the token buckets
+     - Announces of new senders dropped for an empty bucket (an Announce from a sender in the port's table or ranking above its entries is never dropped)
    * - 0x040
      - BMC_CHANGES
      - 31:0

@@ -17,24 +17,11 @@ module rsp_bmc
   localparam int Slots = 2;
   localparam int Entries = NUM_GMII * Slots;
   localparam int EntryW = $clog2(Entries);
-  localparam int GmKeyW = 112;  // priority1 to grandmasterIdentity
   localparam int ChunkW = 71;  // three chunks cover the key
 
   typedef logic [BMC_TICK_W-1:0] tick_t;
-
-  typedef struct packed {
-    logic [GmKeyW-1:0] gm_key;
-    logic [15:0]       steps;
-    logic [79:0]       sender;
-    port_t             port;
-  } key_t;
-
-  typedef struct packed {
-    logic       valid;
-    key_t       key;
-    logic [1:0] count;
-    tick_t      heard;
-  } entry_t;
+  typedef bmc_key_t key_t;
+  typedef bmc_entry_t entry_t;
 
   // TICKS
   tick_t tick_count;
@@ -80,28 +67,32 @@ module rsp_bmc
 
   // FOREIGN MASTER TABLE
   entry_t entry[NUM_GMII][Slots];
+  key_t announce_key[NUM_GMII];
   logic [NUM_GMII-1:0][Slots-1:0] sweep_clear;
   logic [NUM_GMII-1:0] evt_taken;
   logic [NUM_GMII-1:0] evt_drop;
 
   for (genvar port = 0; port < NUM_GMII; port++) begin : g_port
     logic announce;
+    logic known;
+    logic leads;
     logic accept;
+    logic spend;
     logic store;
     logic [Slots-1:0] hit;
     logic [Slots-1:0] target;
     tick_t age_0;
     tick_t age_1;
-    key_t key;
+    logic worse_0;
+    logic beats_0;
+    logic beats_1;
 
     assign announce = cfg.enable && ptp_i[port].valid && ptp_i[port].ready
         && cfg.ports[port] && (ptp_i[port].rec.msg_type == PTP_ANNOUNCE)
         && (ptp_i[port].rec.domain == cfg.domain)
         && (ptp_i[port].rec.src_port_id[79:16] != clock_id);
-    assign accept = announce && (tokens[port] != '0);
-    assign store = accept && (target != '0);
 
-    assign key.gm_key = {
+    assign announce_key[port].gm_key = {
       ptp_i[port].rec.announce.priority1,
       ptp_i[port].rec.announce.clock_class,
       ptp_i[port].rec.announce.clock_accuracy,
@@ -109,27 +100,31 @@ module rsp_bmc
       ptp_i[port].rec.announce.priority2,
       ptp_i[port].rec.announce.gm_identity
     };
-    assign key.steps = ptp_i[port].rec.announce.steps_removed;
-    assign key.sender = ptp_i[port].rec.src_port_id;
-    assign key.port = port_t'(port);
+    assign announce_key[port].steps = ptp_i[port].rec.announce.steps_removed;
+    assign announce_key[port].sender = ptp_i[port].rec.src_port_id;
+    assign announce_key[port].port = port_t'(port);
 
     for (genvar slot = 0; slot < Slots; slot++) begin : g_hit
       assign hit[slot] = entry[port][slot].valid
           && (entry[port][slot].key.sender == ptp_i[port].rec.src_port_id);
     end
 
-    assign age_0 = now - entry[port][0].heard;
-    assign age_1 = now - entry[port][1].heard;
+    assign age_0   = now - entry[port][0].heard;
+    assign age_1   = now - entry[port][1].heard;
 
     // A full table keeps its better entry and lets a new sender replace the worse one
     // only when the newcomer ranks above it.
-    logic worse_0;
-    logic beats_0;
-    logic beats_1;
-
     assign worse_0 = entry[port][1].key < entry[port][0].key;
-    assign beats_0 = key < entry[port][0].key;
-    assign beats_1 = key < entry[port][1].key;
+    assign beats_0 = announce_key[port] < entry[port][0].key;
+    assign beats_1 = announce_key[port] < entry[port][1].key;
+
+    // Only a new sender that would not lead the port's table needs a token. Senders already in
+    // the table pass without one, so a storm of worse senders cannot starve the best entry.
+    assign known   = |hit;
+    assign leads   = (!entry[port][0].valid || beats_0) && (!entry[port][1].valid || beats_1);
+    assign accept  = announce && (known || leads || (tokens[port] != '0));
+    assign spend   = accept && !known && !leads;
+    assign store   = accept && (target != '0);
 
     always_comb begin
       target = '0;
@@ -157,7 +152,7 @@ module rsp_bmc
 
       always_ff @(posedge clk) begin
         if (store && target[slot]) begin
-          entry[port][slot].key   <= key;
+          entry[port][slot].key   <= announce_key[port];
           entry[port][slot].heard <= now;
           if (hit[slot] && (age <= cfg.qual_ticks)) begin
             entry[port][slot].count <= (entry[port][slot].count == 2'd3)
@@ -172,9 +167,9 @@ module rsp_bmc
     always_ff @(posedge clk) begin
       if (!rst_n || !cfg.enable) begin
         tokens[port] <= cfg.bucket_size;
-      end else if (accept && !refill) begin
+      end else if (spend && !refill) begin
         tokens[port] <= tokens[port] - 1'b1;
-      end else if (refill && !accept && (tokens[port] < cfg.bucket_size)) begin
+      end else if (refill && !spend && (tokens[port] < cfg.bucket_size)) begin
         tokens[port] <= tokens[port] + 1'b1;
       end else if (tokens[port] > cfg.bucket_size) begin
         tokens[port] <= cfg.bucket_size;
@@ -318,15 +313,15 @@ module rsp_bmc
   end
 
   // DECISION
-  logic  [GmKeyW-1:0] own_key;
-  logic               own_better;
-  logic               foreign_best;
-  logic               decide_foreign;
-  port_t              best_port;
-  logic               started;
-  tick_t              listen_ticks;
-  tick_t              claim_ticks;
-  logic               claim_ready;
+  logic  [BMC_GM_KEY_W-1:0] own_key;
+  logic                     own_better;
+  logic                     foreign_best;
+  logic                     decide_foreign;
+  port_t                    best_port;
+  logic                     started;
+  tick_t                    listen_ticks;
+  tick_t                    claim_ticks;
+  logic                     claim_ready;
 
   assign own_key = {
     cfg.priority1, cfg.clock_class, cfg.clock_accuracy, cfg.variance, cfg.priority2, clock_id

@@ -2,17 +2,21 @@
 module rsp_bmc_chk
   import rsp_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  enable,
-    input logic [  NUM_GMII-1:0] ports,
-    input logic [BMC_TICK_W-1:0] holdoff_ticks,
-    input logic [           7:0] bucket_size,
-    input logic                  tick,
-    input logic [  NUM_GMII-1:0] changed,
-    input logic [  NUM_GMII-1:0] slave_ports,
-    input logic                  grandmaster,
-    input logic [           7:0] tokens       [NUM_GMII]
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        enable,
+    input logic       [  NUM_GMII-1:0] ports,
+    input logic       [BMC_TICK_W-1:0] holdoff_ticks,
+    input logic       [           7:0] bucket_size,
+    input logic                        tick,
+    input logic       [  NUM_GMII-1:0] changed,
+    input logic       [  NUM_GMII-1:0] slave_ports,
+    input logic                        grandmaster,
+    input logic       [           7:0] tokens       [NUM_GMII],
+    input bmc_key_t                    announce_key [NUM_GMII],
+    input bmc_entry_t                  entry        [NUM_GMII][2],
+    input logic       [  NUM_GMII-1:0] taken,
+    input logic       [  NUM_GMII-1:0] rate_drop
 );
 
   // STATE CHANGES AT MOST ONCE PER HOLDOFF
@@ -45,6 +49,28 @@ module rsp_bmc_chk
     ) |=> tokens[port] <= bucket_size);
   end
 
+  // RATE LIMIT
+  for (genvar port = 0; port < NUM_GMII; port++) begin : g_limit
+    logic known;
+    logic leads;
+
+    assign known = (entry[port][0].valid
+        && (entry[port][0].key.sender == announce_key[port].sender))
+        || (entry[port][1].valid && (entry[port][1].key.sender == announce_key[port].sender));
+    assign leads = (!entry[port][0].valid || (announce_key[port] < entry[port][0].key))
+        && (!entry[port][1].valid || (announce_key[port] < entry[port][1].key));
+
+    a_known_sender_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) rate_drop[port] |-> !known);
+
+    a_leader_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) rate_drop[port] |-> !leads);
+
+    a_newcomer_needs_token :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (taken[port] && !known && !leads) |-> (tokens[port] != '0));
+  end
+
   // SLAVES AND MASTER
   a_slaves_in_service :
   assert property (@(posedge clk) disable iff (!rst_n) (slave_ports & ~ports) == '0);
@@ -65,5 +91,9 @@ bind rsp_bmc rsp_bmc_chk u_bmc_chk (
     .changed      (changed),
     .slave_ports  (slave_ports),
     .grandmaster  (grandmaster),
-    .tokens       (tokens)
+    .tokens       (tokens),
+    .announce_key (announce_key),
+    .entry        (entry),
+    .taken        (evt_taken),
+    .rate_drop    (evt_drop)
 );

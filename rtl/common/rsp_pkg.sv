@@ -555,6 +555,23 @@ package rsp_pkg;
     logic [BMC_TICK_W-1:0] bucket_ticks;    // ticks per token
   } bmc_cfg_t;
 
+  localparam int BMC_GM_KEY_W = 112;  // priority1 to grandmasterIdentity
+
+  // Ranking key of an Announce, lowest best
+  typedef struct packed {
+    logic [BMC_GM_KEY_W-1:0] gm_key;
+    logic [15:0]             steps;
+    logic [79:0]             sender;
+    port_t                   port;
+  } bmc_key_t;
+
+  typedef struct packed {
+    logic                  valid;
+    bmc_key_t              key;
+    logic [1:0]            count;
+    logic [BMC_TICK_W-1:0] heard;
+  } bmc_entry_t;
+
   typedef struct packed {
     logic [NUM_GMII-1:0] taken;       // Announce entered the comparison
     logic [NUM_GMII-1:0] rate_drop;   // Announce dropped by the token bucket

@@ -52,9 +52,12 @@ module tb;
     logic [63:0] gm;
     logic [15:0] steps;
     logic [79:0] sender;
+    bit          churn;     // new identity and priority1 per Announce
+    int          serial;
   } source_t;
 
   source_t source[MaxSources];
+  int      queued[MaxSources];  // Announces queued, one per port
 
   logic     [NUM_GMII-1:0] drv_valid;
   ptp_rec_t                drv_rec  [NUM_GMII];
@@ -97,20 +100,36 @@ module tb;
     if (rst_n && ((cycle + 1) % TickCycles == 0)) begin
       for (int index = 0; index < MaxSources; index++) begin
         if (source[index].active && ((now_tick + index) % source[index].interval == 0)) begin
+          if (source[index].churn) begin
+            source[index].serial++;
+            source[index].priority1 = 8'(50 + (source[index].serial * 7 + index) % 100);
+            source[index].gm = {source[index].gm[63:16], 16'(source[index].serial)};
+            source[index].sender = {source[index].gm, 16'd1};
+          end
           for (int port = 0; port < NUM_GMII; port++) begin
-            if (source[index].ports[port]) port_queue[port].push_back(announce(index, port));
+            if (source[index].ports[port]) begin
+              port_queue[port].push_back(announce(index, port));
+              queued[index]++;
+            end
           end
         end
       end
     end
   end
 
+  // The model takes a record once the unit's event shows whether the rate limit dropped it.
+  bit     sent_valid[NUM_GMII];
+  longint sent_tick [NUM_GMII];
+
   always @(negedge clk) begin
     for (int port = 0; port < NUM_GMII; port++) begin
+      if (sent_valid[port]) model_result(port, drv_rec[port], sent_tick[port], evt.rate_drop[port]);
+      sent_valid[port] = 1'b0;
       if (port_queue[port].size() != 0) begin
         drv_rec[port] = port_queue[port].pop_front();
         drv_valid[port] = 1'b1;
-        model_take(port, drv_rec[port]);
+        sent_valid[port] = cfg.enable && cfg.ports[port];
+        sent_tick[port] = now_tick;
       end else begin
         drv_valid[port] = 1'b0;
       end
@@ -129,8 +148,6 @@ module tb;
   } entry_t;
 
   entry_t table_model[NUM_GMII][2];
-  int tokens_model[NUM_GMII];
-  bit model_exact = 1;  // the model follows the buckets only while the rate is low
   int passed = 0;
   int failed = 0;
   int rate_drops = 0;
@@ -144,11 +161,52 @@ module tb;
             rec.announce.steps_removed, rec.src_port_id, rec.port};
   endfunction
 
-  function automatic void model_take(int port, ptp_rec_t rec);
+  // RATE LIMIT MODEL
+  // A record from a sender in the port's table, or one that ranks above every entry, must never
+  // be dropped. The margins of a tick keep entries near their timeout out of either rule.
+  int exempt_seen = 0;
+  int exempt_dropped = 0;
+  int metered_taken[NUM_GMII];
+  int drops_port[NUM_GMII];
+
+  function automatic void model_result(int port, ptp_rec_t rec, longint heard, bit dropped);
+    key_t key;
+    bit known;
+    bit leads;
+    if (rec.src_port_id[79:16] == OwnId) return;
+    key = key_of(rec);
+    known = 0;
+    leads = 1;
+    for (int slot = 0; slot < 2; slot++) begin
+      entry_t entry;
+      entry = table_model[port][slot];
+      if (entry.valid && heard - entry.heard < TimeoutTicks
+          && entry.sender == rec.src_port_id) begin
+        known = 1;
+      end
+      if (entry.valid && heard - entry.heard <= TimeoutTicks + 2 && !(key < entry.key)) leads = 0;
+    end
+    if (known || leads) exempt_seen++;
+    if (dropped) begin
+      drops_port[port]++;
+      if (known || leads) begin
+        exempt_dropped++;
+        $display("dropped %s Announce of %h on port %0d (tick %0d)",
+                 known ? "a known" : "a leading", rec.src_port_id, port, heard);
+      end
+      return;
+    end
+    if (!known && !leads) metered_taken[port]++;
+    model_take(port, rec, heard);
+  endfunction
+
+  function automatic void model_take(int port, ptp_rec_t rec, longint heard);
     key_t key;
     int target;
     key = key_of(rec);
-    if (rec.src_port_id[79:16] == OwnId) return;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (heard - table_model[port][slot].heard > TimeoutTicks) table_model[port][slot].valid = 0;
+    end
     target = -1;
     for (int slot = 0; slot < 2; slot++) begin
       if (target < 0 && table_model[port][slot].valid
@@ -157,7 +215,7 @@ module tb;
       end
     end
     if (target >= 0) begin
-      if (now_tick - table_model[port][target].heard <= QualTicks) begin
+      if (heard - table_model[port][target].heard <= QualTicks) begin
         table_model[port][target].count = (table_model[port][target].count == 3)
             ? 3 : table_model[port][target].count + 1;
       end else begin
@@ -175,7 +233,7 @@ module tb;
     table_model[port][target].valid = 1;
     table_model[port][target].key = key;
     table_model[port][target].sender = rec.src_port_id;
-    table_model[port][target].heard = now_tick;
+    table_model[port][target].heard = heard;
   endfunction
 
   task automatic check(bit ok, string what);
@@ -261,6 +319,27 @@ module tb;
     end
   end
 
+  // Clear the table and buckets with a pause longer than the holdoff, then run again.
+  task automatic restart(int size, int ticks);
+    cfg.enable = 1'b0;
+    cfg.bucket_size = 8'(size);
+    cfg.bucket_ticks = BMC_TICK_W'(ticks);
+    repeat ((HoldoffTicks + 2) * TickCycles) @(negedge clk);
+    for (int port = 0; port < NUM_GMII; port++) begin
+      for (int slot = 0; slot < 2; slot++) table_model[port][slot].valid = 0;
+    end
+    cfg.enable = 1'b1;
+  endtask
+
+  function automatic void clear_counts();
+    exempt_seen = 0;
+    exempt_dropped = 0;
+    for (int port = 0; port < NUM_GMII; port++) begin
+      metered_taken[port] = 0;
+      drops_port[port] = 0;
+    end
+  endfunction
+
   function automatic void add_source(int index, int ports, int priority1, logic [63:0] gm,
                                      int steps = 1, int interval = IntervalTicks);
     source[index].active = 1;
@@ -271,6 +350,7 @@ module tb;
     source[index].gm = gm;
     source[index].steps = 16'(steps);
     source[index].sender = {gm, 16'd1};
+    source[index].churn = 0;
   endfunction
 
   // TESTS
@@ -363,6 +443,85 @@ module tb;
     check(state[4] == PS_DISABLED && state[5] == PS_DISABLED, "interlinks disabled at once");
     settle();
     check_settled("ring ports only");
+
+    // A live better master keeps pair 0 through a storm of worse senders of changing identity,
+    // with a bucket of two tokens and one more per Announce interval.
+    cfg.ports = 6'b11_1111;
+    restart(2, IntervalTicks);
+    add_source(8, 6'b00_0011, 5, 64'h5555_55FF_FE55_5555, 1);
+    settle();
+    check_settled("better master before the storm");
+    check(slave_ports == 6'b00_0011, "pair 0 follows the better master");
+    clear_counts();
+    for (int index = 4; index < 8; index++) begin
+      add_source(index, 6'b00_0011, 50, {48'h6666_66FF_FE66, 16'(index)}, 1, 1);
+      source[index].churn = 1;
+    end
+    begin
+      int lost;
+      lost = 0;
+      repeat (60) begin
+        repeat (TickCycles) @(negedge clk);
+        if (slave_ports != 6'b00_0011 || gm_id != source[8].gm) lost++;
+      end
+      check(lost == 0, $sformatf("pair 0 left the better master in %0d of 60 ticks", lost));
+    end
+    for (int port = 0; port < 2; port++) begin
+      check(drops_port[port] > 0, $sformatf("storm limited on port %0d, %0d dropped", port,
+                                            drops_port[port]));
+      check(metered_taken[port] <= 2 + 60 / IntervalTicks + 1,
+            $sformatf("port %0d took %0d new senders within its bucket", port,
+                      metered_taken[port]));
+    end
+
+    // A better master first heard in the storm, with the bucket empty, is taken at once.
+    add_source(9, 6'b00_0011, 3, 64'h7777_77FF_FE77_7777, 1);
+    repeat ((2 * IntervalTicks + 2) * TickCycles) @(negedge clk);
+    check(gm_id == source[9].gm && slave_ports == 6'b00_0011,
+          $sformatf("better master heard in the storm is followed, grandmaster %h", gm_id));
+
+    // Its priority drops below the first master, and its entry follows at once.
+    source[9].priority1 = 8'd60;
+    repeat ((IntervalTicks + 2) * TickCycles) @(negedge clk);
+    check(gm_id == source[8].gm && slave_ports == 6'b00_0011,
+          $sformatf("master of lowered priority left, grandmaster %h", gm_id));
+
+    // Relays of the same dataset rank by sender, the lower one above the first master.
+    add_source(10, 6'b00_0011, 5, source[8].gm, 1);
+    source[10].sender = {64'h1000_00FF_FE00_0001, 16'd1};
+    add_source(11, 6'b00_0011, 5, source[8].gm, 1);
+    source[11].sender = {64'h9000_00FF_FE00_0001, 16'd1};
+    repeat (5 * IntervalTicks * TickCycles) @(negedge clk);
+    check(gm_id == source[8].gm && slave_ports == 6'b00_0011, "relays of the same dataset");
+    check(exempt_seen > 0 && exempt_dropped == 0,
+          $sformatf("%0d of %0d Announces of known or leading senders dropped in the storm",
+                    exempt_dropped, exempt_seen));
+    for (int index = 4; index < 8; index++) source[index].active = 0;
+    settle();
+    check_settled("storm of new senders over");
+
+    // With no tokens at all, the first sender fills the empty table and only better ones follow.
+    for (int index = 0; index < MaxSources; index++) source[index].active = 0;
+    restart(0, IntervalTicks);
+    clear_counts();
+    add_source(12, 6'b10_0000, 100, 64'h8888_88FF_FE88_8888, 1);
+    repeat (3 * IntervalTicks * TickCycles) @(negedge clk);
+    add_source(13, 6'b10_0000, 120, 64'h9999_99FF_FE99_9999, 1);
+    add_source(14, 6'b10_0000, 90, 64'hAAAA_AAFF_FEAA_AAAA, 1);
+    queued[13] = 0;
+    repeat (10 * IntervalTicks * TickCycles) @(negedge clk);
+    source[13].active = 0;
+    repeat (TickCycles) @(negedge clk);
+    check(drops_port[5] == queued[13] && queued[13] > 0,
+          $sformatf("%0d of %0d Announces of the worse newcomer dropped", drops_port[5],
+                    queued[13]));
+    check(exempt_seen > 0 && exempt_dropped == 0,
+          $sformatf("%0d of %0d Announces of known or leading senders dropped without tokens",
+                    exempt_dropped, exempt_seen));
+    settle();
+    check_settled("no tokens");
+    check(slave_ports == 6'b10_0000 && gm_id == source[14].gm,
+          "better newcomer taken without tokens");
 
     check(holdoff_kept, "no port changed state twice within the holdoff");
     $display("%0d passed, %0d failed", passed, failed);
