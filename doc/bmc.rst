@@ -21,7 +21,7 @@ Each port keeps two entries. An Announce whose ``src_port_id`` matches an entry 
 Rate limit
 ----------
 
-Each port has a token bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. The limit applies only to new senders that would not lead the port's table:
+Each port has a token bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. A bucket that holds more than a new, smaller size is cut to it in the next cycle, whatever Announce arrives then. The limit applies only to new senders that would not lead the port's table:
 
 - An Announce whose sender holds one of the port's entries passes without a token, even when its dataset has become worse.
 - An Announce that ranks above every entry of the port passes without a token. This is always the case on an empty table.
@@ -94,6 +94,7 @@ The model takes each record only when the unit did not drop it, and it counts as
 - a better master on pair 0 with a bucket of two tokens refilled once per Announce interval, and four worse senders of changing identity at one Announce per tick on the same ports (pair 0 must stay SLAVE to it at every tick for 60 ticks, and the new senders taken must stay within the bucket),
 - a better master first heard during that storm, which must be followed within two intervals, and its priority then lowered below the first master, whose entry must follow at once,
 - two relays of the first master's dataset with a lower and a higher sender identity,
-- a bucket of no tokens, where the first sender fills the empty table, a better newcomer is taken and every Announce of a worse newcomer is dropped.
+- a bucket of no tokens, where the first sender fills the empty table, a better newcomer is taken and every Announce of a worse newcomer is dropped,
+- a bucket size lowered from 8 to 1 in the cycle that an Announce of a new sender arrives, after which no bucket may hold more than one token.
 
-A monitor checks that no port changes state twice within the holdoff. ``rsp_bmc_chk`` checks the same limit, that no bucket holds more than its size, that an Announce from a sender in the table or ranking above every entry is never dropped, that any other Announce is taken only with a token, that slaves are in service, and that a node is never grandmaster and slave at once.
+A monitor checks that no port changes state twice within the holdoff. ``rsp_bmc_chk`` checks the same limit, that no bucket holds more than its size from the cycle after the size settled, that an Announce from a sender in the table or ranking above every entry is never dropped, that any other Announce is taken only with a token, that slaves are in service, and that a node is never grandmaster and slave at once.

@@ -167,12 +167,12 @@ module rsp_bmc
     always_ff @(posedge clk) begin
       if (!rst_n || !cfg.enable) begin
         tokens[port] <= cfg.bucket_size;
+      end else if (tokens[port] > cfg.bucket_size) begin
+        tokens[port] <= cfg.bucket_size;
       end else if (spend && !refill) begin
         tokens[port] <= tokens[port] - 1'b1;
       end else if (refill && !spend && (tokens[port] < cfg.bucket_size)) begin
         tokens[port] <= tokens[port] + 1'b1;
-      end else if (tokens[port] > cfg.bucket_size) begin
-        tokens[port] <= cfg.bucket_size;
       end
     end
 

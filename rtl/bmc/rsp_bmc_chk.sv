@@ -43,10 +43,12 @@ module rsp_bmc_chk
         ports
     )) |-> (ticks_since >= {1'b0, holdoff_ticks}));
 
+    // The register that a new size reaches was updated against the old one, so a bucket is held
+    // to its size only from the cycle after the size settled.
     a_bucket_limit :
     assert property (@(posedge clk) disable iff (!rst_n || !enable) $stable(
         bucket_size
-    ) |=> tokens[port] <= bucket_size);
+    ) |-> tokens[port] <= bucket_size);
   end
 
   // RATE LIMIT

@@ -523,6 +523,32 @@ module tb;
     check(slave_ports == 6'b10_0000 && gm_id == source[14].gm,
           "better newcomer taken without tokens");
 
+    // A smaller bucket size holds every bucket from the cycle after it arrives, here together
+    // with an Announce of a new sender while the buckets are full.
+    for (int index = 0; index < MaxSources; index++) source[index].active = 0;
+    restart(8, 1);
+    add_source(0, 6'b11_1111, 60, 64'hBBBB_BBFF_FEBB_0000, 1);
+    add_source(1, 6'b11_1111, 61, 64'hBBBB_BBFF_FEBB_0001, 1);
+    add_source(15, 6'b11_1111, 150, 64'hCCCC_CCFF_FECC_CCCC, 1);
+    source[15].active = 0;
+    repeat (20 * TickCycles) @(negedge clk);
+    while (port_queue[0].size() != 0) @(negedge clk);
+    @(posedge clk);
+    for (int port = 0; port < NUM_GMII; port++) port_queue[port].push_back(announce(15, port));
+    @(negedge clk);
+    cfg.bucket_size = 8'd1;
+    begin
+      int over;
+      over = 0;
+      repeat (2 * TickCycles) begin
+        @(negedge clk);
+        for (int port = 0; port < NUM_GMII; port++) begin
+          if (u_dut.tokens[port] > cfg.bucket_size) over++;
+        end
+      end
+      check(over == 0, $sformatf("a bucket held more than its new size %0d times", over));
+    end
+
     check(holdoff_kept, "no port changed state twice within the holdoff");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
