@@ -27,6 +27,9 @@ Ports
    * - ``req_ts_o``
      - out
      - one cycle per generated Pdelay_Req, with its egress SFD time in ``ts.res[47:0]`` (upper bits and PTP time zero)
+   * - ``tx_in_reset``
+     - in
+     - the egress MAC's transmit side is in reset, as the core sees it (for port 4 from the MAC that ``rsp_attach_mux`` has selected)
 
 Rewrite
 -------
@@ -125,11 +128,24 @@ In ``make synth`` of the whole top, the worst path inside the rewriter has 54 ps
 
 The MAC must start a frame with at most two data words in its FIFO. A larger start threshold would wait for the held word 2 of a plain PTP frame, and the frame would run into the timeout below.
 
+Transmit reset
+--------------
+
+The rewriter pairs events with frames by counting the frames it has handed to the MAC whose event has not come (``owed``). The held frame takes the event that brings the count to zero. This only works if the count drops every frame that will never get an event, and a transmit reset is the one case where the MAC drops frames.
+
+The MAC discards every word taken while it sees ``tx_in_reset``, drops a frame already open to its eof, and kills every event in flight until the flush of its transmit FIFO has ended, which is after ``tx_in_reset`` falls. The word it takes goes through an input register first, so a sof taken in cycle t is dropped exactly when ``tx_in_reset`` is high in cycle t+1 or later, before the frame's eof has been taken. The rewriter follows these rules:
+
+- In every cycle with ``tx_in_reset`` high, ``owed`` is set to zero, or to one when a sof is taken in that cycle. If the reset is still seen in the next cycle, that sof is dropped and the count is cleared again. If not, the frame is sent whole and its event is the first to come after the flush.
+- An event in the same cycle as ``tx_in_reset`` is ignored, because it belongs to a frame cut by the reset.
+- The current frame counts as dropped from the first cycle with ``tx_in_reset`` high after the cycle that took its sof, until the sof of the next frame comes in. Its held words are never paired with an event. They leave in the cycle after the reset is seen, or at once when they are taken later, unchanged and with ``err`` on the eof. A dropped Pdelay_Req gives no ``req_ts_o`` pulse.
+
+So no frame waits on the wire for its held words after a reset, and the first event frame after the reset gets its own egress time. The MAC counts the dropped frames in ``TX_RESET_DROP``.
+
 Errors
 ------
 
 - ``err`` on the eof word passes through, so an errored frame leaves with a bad FCS whether it was rewritten or not.
-- If the event is not in 8,192 cycles (20.5 µs) after the held words, the words leave unchanged and the frame is marked errored. This is longer than a maximum frame on the wire ahead of it. It happens only when the MAC drops frames without an event, which it does while its transmit side is in reset, so the count of owed events is cleared then.
+- If the event is not in 8,192 cycles (20.5 µs) after the held words, the words leave unchanged, the frame is marked errored and the count of owed events is cleared. This is longer than a maximum frame on the wire ahead of it. Both MACs report every frame they start and the rewriter clears the count at a transmit reset, so the timeout is a last resort that normal operation never reaches. By then the MAC has run dry and ended the frame with a bad FCS.
 - An event that arrives while no frame is owed one is ignored.
 - An event frame whose metadata word 0 has ``rx_valid = 0`` cannot be corrected. It passes unchanged and is marked errored.
 - A frame that ends inside the correctionField is released at once and marked errored.
@@ -137,10 +153,12 @@ Errors
 Checks
 ------
 
-``rsp_tc_chk`` checks both handshakes, that no metadata word reaches the MAC, that the held words are offered within 8 cycles of the egress event, that words are held only while nothing is held or offered, and that output frames trail input frames by at most one.
+``rsp_tc_chk`` checks both handshakes, that no metadata word reaches the MAC, that the held words are offered within 8 cycles of the egress event, that words are held only while nothing is held or offered, and that output frames trail input frames by at most one. At a transmit reset it checks that ``owed`` is zero in the next cycle (one if a sof was taken in the reset cycle), that the rewriter leaves the wait in the cycle after the reset is seen or the frame is known to be dropped, and that a dropped frame never gets an event.
 
-The rewriter has no committed testbench of its own. A scratch testbench sent 2,000 frames in all four layouts (Sync, Pdelay_Resp and Follow_Up, with and without ``ptp_event`` and ``ptp_convert``) through a MAC model that starts each frame after two words and raises its event 4 to 40 cycles later, with random backpressure, receive times near the 48-bit wrap and random signed link delays. Every correctionField, twoStep flag and originTimestamp was compared with values computed in the testbench from the IEEE 1588 field layout, and one frame whose event was dropped checked the timeout. It passed in Verilator and in the simulator.
+While the rewriter was built, a scratch testbench sent 2,000 frames in all four layouts (Sync, Pdelay_Resp and Follow_Up, with and without ``ptp_event`` and ``ptp_convert``) through a MAC model that starts each frame after two words and raises its event 4 to 40 cycles later, with random backpressure, receive times near the 48-bit wrap and random signed link delays. Every correctionField, twoStep flag and originTimestamp was compared with values computed in the testbench from the IEEE 1588 field layout, and one frame whose event was dropped checked the timeout. It passed in Verilator and in the simulator.
 
 The split arithmetic was compared with a version that does each add in one stage, in a second scratch testbench that is not committed. Both rewriters took the same 3,000 frames (all four layouts and non-PTP frames, random ``ptp_event``, ``ptp_convert``, ingress port, signed link delays, receive times near the 48-bit wrap, frames that end inside the correctionField, two dropped events) through MAC models with random backpressure and events 4 to 40 cycles after the first word. All 34,826 output words were identical, and 3,565 of them had been rewritten. Dropping the carries of the low half of the sum made the comparison fail.
 
 The unit testbench in ``dv/unit/tc`` checks the chunked add of the residence. A quarter of its frames carry a correctionField whose bits 47:0 are all ones, so the carries cross every chunk boundary. Each of three versions of the rewriter that drop one of the carry picks fails it, with 280 to 752 of its 2,000 frames wrong.
+
+A second phase of that testbench sends 4,000 more frames while ``tx_in_reset`` pulses for 1 to 300 cycles about 160 times. Its MAC model drops frames and kills events as the MAC does (section Transmit reset) and holds back events after each reset for 4 to 12 cycles of flush. Resets are started at random, in the cycle of an event, in the cycle after a sof and while words are held, and a third of them are set to end in the cycle after a sof taken during the reset. Every frame that the model does not drop is compared as above. The model also fails the run when a started frame gets no word for 48 cycles, where the MAC would run dry, and when a frame takes more than 500 cycles from sof to eof. Each kind of reset must occur at least 10 times.

@@ -8,11 +8,12 @@ module rsp_tc
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             tx_in_reset,  // transmit side of the egress MAC in reset
           rsp_stream_if.snk in_i,
           rsp_stream_if.src out_o,
           rsp_ts_if.snk     tx_ts_i,
           rsp_cfg_if.user   cfg,
-          rsp_ts_if.src     req_ts_o  // transmit time of a generated Pdelay_Req
+          rsp_ts_if.src     req_ts_o      // transmit time of a generated Pdelay_Req
 );
 
   localparam int WordIdxW = 4;
@@ -298,6 +299,8 @@ module rsp_tc
   logic event_in;
   logic [OwedW-1:0] owed;  // frames started on the wire whose egress event is not in
   logic sof_sent;
+  logic frame_dropped;  // the MAC drops the current frame
+  logic lost;
   logic [TimeoutW-1:0] wait_cycles;
   logic timed_out;
 
@@ -398,9 +401,15 @@ module rsp_tc
     end
   end
 
+  // A transmit reset drops every frame handed to the MAC and kills their
+  // events. A sof taken in a reset cycle still counts, because the MAC drops
+  // it only if the reset is also seen when the word leaves its input register
+  // in the next cycle, and this count is then cleared again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed <= '0;
+    end else if (tx_in_reset) begin
+      owed <= OwedW'(sof_out);
     end else if (timed_out) begin
       owed <= '0;
     end else if (sof_out && !(tx_ts_i.valid && owed != '0)) begin
@@ -420,11 +429,25 @@ module rsp_tc
     end
   end
 
-  assign event_in = sof_sent && (owed == '0);
+  // DROPPED FRAME
+  // A reset seen after the cycle that took the sof finds the frame open in the
+  // MAC, which drops it to its eof, so its held words need no event.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_dropped <= 1'b0;
+    end else if (meta_take && in_i.word.sof) begin
+      frame_dropped <= 1'b0;
+    end else if (tx_in_reset && sof_sent) begin
+      frame_dropped <= 1'b1;
+    end
+  end
 
-  // If the MAC never reports the frame (its transmit side was reset), the
-  // held words leave unchanged after the timeout and the frame is marked
-  // errored. Events still owed are written off.
+  assign lost = frame_dropped || (tx_in_reset && sof_sent);
+  assign event_in = sof_sent && (owed == '0) && !lost;
+
+  // Last resort if an event never comes for a frame the MAC has not dropped.
+  // The held words leave unchanged and the frame is marked errored. Events
+  // still owed are written off.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wait_cycles <= '0;
@@ -461,7 +484,7 @@ module rsp_tc
           end
         end
         TC_WAIT: begin
-          if (short_hold || timed_out) begin
+          if (short_hold || timed_out || lost) begin
             state     <= TC_SEND0;
             force_err <= 1'b1;
           end else if (corr_valid) begin
@@ -494,7 +517,8 @@ module rsp_tc
     if (!rst_n) begin
       req_ts_o.valid <= 1'b0;
     end else begin
-      req_ts_o.valid <= (state == TC_WAIT) && !short_hold && !timed_out && corr_valid && keep_corr;
+      req_ts_o.valid <= (state == TC_WAIT) && !short_hold && !timed_out && !lost && corr_valid &&
+          keep_corr;
     end
   end
 

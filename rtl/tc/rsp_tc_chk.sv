@@ -1,21 +1,27 @@
 // Assertions bound to every transparent clock rewriter.
 module rsp_tc_chk
   import rsp_pkg::*;
-(
-    input logic    clk,
-    input logic    rst_n,
-    input logic    in_valid,
-    input logic    in_ready,
-    input word_t   in_word,
-    input action_t in_act,
-    input logic    out_valid,
-    input logic    out_ready,
-    input word_t   out_word,
-    input logic    out_timed,   // ptp_event of the outgoing action
-    input logic    hold_start,  // first correctionField word taken into the hold
-    input logic    waiting,     // correctionField words held
-    input logic    event_in,    // egress time of the held frame known
-    input logic    releasing    // a held word is offered
+#(
+    parameter int OWED_W = 4
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 in_valid,
+    input logic                 in_ready,
+    input word_t                in_word,
+    input action_t              in_act,
+    input logic                 out_valid,
+    input logic                 out_ready,
+    input word_t                out_word,
+    input logic                 out_timed,    // ptp_event of the outgoing action
+    input logic                 hold_start,   // first correctionField word taken into the hold
+    input logic                 waiting,      // correctionField words held
+    input logic                 event_in,     // egress time of the held frame known
+    input logic                 releasing,    // a held word is offered
+    input logic                 tx_in_reset,
+    input logic                 sof_out,      // sof word taken by the MAC
+    input logic                 lost,         // current frame dropped by a transmit reset
+    input logic    [OWED_W-1:0] owed
 );
 
   localparam int CountW = 16;
@@ -50,6 +56,9 @@ module rsp_tc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting && event_in |-> ##[1:ReleaseBound] !waiting);
 
+  a_lost_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> !event_in);
+
   a_no_take_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (waiting || releasing) |-> !(in_valid && in_ready));
@@ -69,6 +78,21 @@ module rsp_tc_chk
 
   a_held_frame_timed :
   assert property (@(posedge clk) disable iff (!rst_n) hold_start |-> timed);
+
+  // TRANSMIT RESET
+  // Only a sof taken in the reset cycle itself may be owed after it.
+  a_owed_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_in_reset && !sof_out |=> owed == '0);
+
+  a_owed_reset_sof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_in_reset && sof_out |=> owed == OWED_W'(1));
+
+  a_no_wait_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting && tx_in_reset |=> !waiting);
+
+  a_lost_released :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting && lost |=> !waiting);
 
   // FRAME COUNT
   logic [CountW-1:0] frames_in;
@@ -95,19 +119,25 @@ module rsp_tc_chk
 
 endmodule
 
-bind rsp_tc rsp_tc_chk u_tc_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_i.valid),
-    .in_ready (in_i.ready),
-    .in_word  (in_i.word),
-    .in_act   (in_i.act),
-    .out_valid(out_o.valid),
-    .out_ready(out_o.ready),
-    .out_word (out_o.word),
-    .out_timed(out_o.act.ptp_event),
-    .hold_start(data_take && hold_word && !hold_count),
-    .waiting  (state == TC_WAIT),
-    .event_in (event_in),
-    .releasing(release_word)
+bind rsp_tc rsp_tc_chk #(
+    .OWED_W(OwedW)
+) u_tc_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_i.valid),
+    .in_ready   (in_i.ready),
+    .in_word    (in_i.word),
+    .in_act     (in_i.act),
+    .out_valid  (out_o.valid),
+    .out_ready  (out_o.ready),
+    .out_word   (out_o.word),
+    .out_timed  (out_o.act.ptp_event),
+    .hold_start (data_take && hold_word && !hold_count),
+    .waiting    (state == TC_WAIT),
+    .event_in   (event_in),
+    .releasing  (release_word),
+    .tx_in_reset(tx_in_reset),
+    .sof_out    (sof_out),
+    .lost       (lost),
+    .owed       (owed)
 );

@@ -290,13 +290,14 @@ module rsp_top
     rsp_tc #(
         .PORT(port)
     ) u_tc (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .in_i   (formatted[port]),
-        .out_o  (egress[port]),
-        .tx_ts_i (egress_ts[port]),
-        .cfg     (cfg_bus),
-        .req_ts_o(req_sent[port])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .tx_in_reset(tx_in_reset[port]),
+        .in_i       (formatted[port]),
+        .out_o      (egress[port]),
+        .tx_ts_i    (egress_ts[port]),
+        .cfg        (cfg_bus),
+        .req_ts_o   (req_sent[port])
     );
   end
 
