@@ -6,6 +6,19 @@ module tb;
 
   localparam int NumFrames = 2000;
   localparam int LostEventFrame = 700;
+  localparam int ResetFrames = 4000;
+  // The MAC starts with the preamble and two words in hand, about 77 cycles of
+  // line time, so a started frame must never wait that long for a word.
+  localparam int UnderrunGap = 48;
+  localparam int StallBound = 500;  // cycles from sof to eof on the output, dropped frames too
+  localparam int MinCases = 10;  // hits of every transmit reset case
+
+  typedef enum int {
+    RESET_RANDOM,
+    RESET_WITH_EVENT,  // rises in the cycle of an egress event
+    RESET_AFTER_SOF,   // rises in the cycle after a sof was taken
+    RESET_WHILE_HELD   // rises while correctionField words are held
+  } reset_kind_e;
 
   typedef byte unsigned bytes_t[$];
 
@@ -18,6 +31,8 @@ module tb;
     logic [47:0] rx_res;
     logic [47:0] tx_res;
     bit lose_event;
+    bit dropped;  // dropped by the MAC at a transmit reset
+    int sof_cycle;
     int ptp_pos;
     bit is_ptp;
     logic [3:0] msg;
@@ -27,6 +42,7 @@ module tb;
 
   logic clk = 0;
   logic rst_n = 0;
+  logic tx_in_reset = 0;
   always #1.25 clk = ~clk;
 
   rsp_stream_if in_s ();
@@ -38,6 +54,7 @@ module tb;
   rsp_tc #(.PORT(2)) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .tx_in_reset(tx_in_reset),
       .in_i(in_s),
       .out_o(out_s),
       .tx_ts_i(ts_s),
@@ -49,6 +66,9 @@ module tb;
   frame_c event_q[$];  // frames started on the wire, waiting for their event
   int passed = 0, failed = 0;
   int checked_corr = 0, checked_convert = 0, checked_err = 0;
+  int dropped = 0, first_after_reset = 0, underruns = 0, stalls = 0;
+  int reset_hits[4] = '{default: 0};  // by reset_kind_e
+  int resets_ending_on_sof = 0;
 
   function automatic bytes_t rnd(int n);
     bytes_t r;
@@ -177,32 +197,117 @@ module tb;
     end
   endtask
 
-  // MAC MODEL: starts a frame after two words, raises its event some cycles later
+  // MAC MODEL
+  // Starts a frame after two words and raises its event 4 to 40 cycles later.
+  // A transmit reset drops every frame open on the output or waiting for its
+  // event, and a sof taken in a reset cycle if the reset is still seen in the
+  // next cycle, as the MAC's input register does. Events of frames taken after
+  // the reset wait until the flush of the port FIFO has ended.
   bytes_t got;
   int got_words;
   frame_c cur;
+  bit cur_open = 0;
+  bit cur_started = 0;  // event of the open frame given
+  int last_word_cycle = 0;
   int pending_delay[$];
+  int cycle = 0;
+  bit resets_on = 0;
+  bit after_reset = 0;  // no event frame checked since the last reset
+  int flush_end = 0;
+
+  task automatic drop_all(frame_c emitted);
+    foreach (event_q[i]) event_q[i].dropped = 1;
+    event_q = {};
+    pending_delay = {};
+    if (cur_open) cur.dropped = 1;
+    if (emitted != null) emitted.dropped = 1;
+  endtask
 
   initial begin
+    reset_kind_e kind;
+    int reset_left;
+    int wait_left;
+    int quiet_left;
+    bit end_on_sof;
+    bit sof_taken;
+    bit sof_in_reset;
+    frame_c emitted;
     ts_s.valid = 0;
     ts_s.ts = '0;
     out_s.ready = 1;
+    kind = RESET_RANDOM;
+    reset_left = 0;
+    wait_left = 2000;
+    quiet_left = 0;
+    end_on_sof = 0;
+    sof_taken = 0;
+    sof_in_reset = 0;
     forever begin
       @(negedge clk);
+      cycle++;
       ts_s.valid = 0;
+      emitted = null;
       if (pending_delay.size() != 0) begin
         if (pending_delay[0] == 0) begin
-          frame_c f;
-          f = event_q.pop_front();
-          void'(pending_delay.pop_front());
-          if (!f.lose_event) begin
-            ts_s.valid = 1;
-            ts_s.ts.res = {16'($urandom), f.tx_res};
+          if (cycle >= flush_end) begin
+            emitted = event_q.pop_front();
+            void'(pending_delay.pop_front());
+            if (cur_open && emitted == cur) begin
+              cur_started = 1;
+              last_word_cycle = cycle;
+            end
+            if (!emitted.lose_event) begin
+              ts_s.valid = 1;
+              ts_s.ts.res = {16'($urandom), emitted.tx_res};
+            end
           end
         end else begin
           pending_delay[0]--;
         end
       end
+
+      // TRANSMIT RESET
+      if (tx_in_reset) begin
+        reset_left--;
+        if ((end_on_sof && sof_in_reset) || reset_left == 0) begin
+          if (end_on_sof && sof_in_reset) resets_ending_on_sof++;
+          tx_in_reset = 0;
+          flush_end = cycle + $urandom_range(4, 12);
+          kind = reset_kind_e'($urandom_range(0, 3));
+          wait_left = 2000;
+          quiet_left = $urandom_range(20, 1500);
+        end
+      end else if (quiet_left != 0) begin
+        quiet_left--;
+      end else if (resets_on) begin
+        bit start;
+        wait_left--;
+        unique case (kind)
+          RESET_WITH_EVENT: start = ts_s.valid;
+          RESET_AFTER_SOF: start = sof_taken;
+          RESET_WHILE_HELD: start = int'(u_dut.state) == 1;  // TC_WAIT
+          default: start = $urandom_range(0, 99) == 0;
+        endcase
+        if (start || wait_left == 0) begin
+          if (start) reset_hits[int'(kind)]++;
+          tx_in_reset = 1;
+          reset_left = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : $urandom_range(5, 300);
+          end_on_sof = $urandom_range(0, 2) == 0;
+          sof_in_reset = 0;
+          after_reset = 1;
+        end
+      end
+      if (tx_in_reset) drop_all(emitted);
+      sof_taken = 0;
+
+      // UNDERRUN
+      if (cur_open && cur_started && !cur.dropped && !cur.lose_event &&
+          cycle - last_word_cycle == UnderrunGap) begin
+        failed++;
+        underruns++;
+        $display("FAIL underrun: no word of a started frame for %0d cycles", UnderrunGap);
+      end
+
       out_s.ready = $urandom_range(0, 3) != 0;
       #1;
       if (rst_n && out_s.valid && out_s.ready) begin
@@ -214,19 +319,33 @@ module tb;
           got = {};
           got_words = 0;
           cur = expect_q.pop_front();
+          cur.sof_cycle = cycle;
+          cur_open = 1;
+          cur_started = 0;
+          sof_taken = 1;
+          sof_in_reset = tx_in_reset;
         end
         for (int b = 0; b < ((out_s.word.eof && out_s.word.last_bytes != 0) ? int'(out_s.word.last_bytes) : 8); b++)
           got.push_back(out_s.word.data[8*b+:8]);
         got_words++;
-        if (got_words == 2) begin
+        last_word_cycle = cycle;
+        if (got_words == 2 && !cur.dropped) begin
           event_q.push_back(cur);
           pending_delay.push_back($urandom_range(4, 40));
         end
         if (out_s.word.eof) begin
           bytes_t want;
           bit want_err;
+          cur_open = 0;
           want = expected(cur, want_err);
-          if (out_s.word.err != want_err || (!want_err && got != want)) begin
+          if (!cur.lose_event && cycle - cur.sof_cycle > StallBound) begin
+            failed++;
+            stalls++;
+            $display("FAIL frame held %0d cycles from sof to eof", cycle - cur.sof_cycle);
+          end
+          if (cur.dropped) begin
+            dropped++;
+          end else if (out_s.word.err != want_err || (!want_err && got != want)) begin
             failed++;
             $display("FAIL ptp %0d msg %0d event %0d convert %0d pos %0d: err %0d/%0d", cur.is_ptp, cur.msg,
                      cur.act.ptp_event, cur.act.ptp_convert, cur.ptp_pos, out_s.word.err, want_err);
@@ -240,6 +359,10 @@ module tb;
             if (want_err) checked_err++;
             else if (cur.act.ptp_convert && cur.is_ptp) checked_convert++;
             else if (cur.act.ptp_event && cur.is_ptp) checked_corr++;
+            if (after_reset && !want_err && cur.act.ptp_event && cur.is_ptp) begin
+              first_after_reset++;
+              after_reset = 0;
+            end
           end
         end
       end
@@ -268,6 +391,7 @@ module tb;
         expect_q = {};
         event_q = {};
         pending_delay = {};
+        cur_open = 0;
         rst_n = 1;
         f = make_frame(i);
       end
@@ -275,6 +399,37 @@ module tb;
       send(f);
     end
     repeat (20000) @(negedge clk);
+
+    // TRANSMIT RESETS
+    // Whole frames around the resets must keep exact corrections and leave
+    // without a stall, so every event stays paired with its own frame.
+    $display("tc: %0d passed before the transmit resets", passed);
+    resets_on = 1;
+    for (int i = 0; i < ResetFrames; i++) begin
+      f = make_frame(-1);
+      expect_q.push_back(f);
+      send(f);
+    end
+    repeat (2000) @(negedge clk);
+    resets_on = 0;
+    repeat (20000) @(negedge clk);
+    $display("tc: %0d resets ended after a sof in their last cycle, %0d frames dropped", resets_ending_on_sof,
+             dropped);
+    $display("tc: %0d event frames first after a reset", first_after_reset);
+    $display("tc: %0d underruns, %0d stalls", underruns, stalls);
+    foreach (reset_hits[k]) begin
+      reset_kind_e kind;
+      kind = reset_kind_e'(k);
+      $display("tc: %0d resets %s", reset_hits[k], kind.name());
+      if (reset_hits[k] < MinCases) begin
+        failed++;
+        $display("FAIL too few resets %s", kind.name());
+      end
+    end
+    if (resets_ending_on_sof < MinCases || first_after_reset < MinCases) begin
+      failed++;
+      $display("FAIL too few resets ending on a sof or event frames after a reset");
+    end
     if (expect_q.size() != 0) begin
       failed += expect_q.size();
       $display("FAIL %0d frames missing", expect_q.size());
