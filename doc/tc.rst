@@ -133,7 +133,7 @@ Transmit reset
 
 The rewriter pairs events with frames by counting the frames it has handed to the MAC whose event has not come (``owed``). The held frame takes the event that brings the count to zero. This only works if the count drops every frame that will never get an event, and a transmit reset is the one case where the MAC drops frames.
 
-The MAC discards every word taken while it sees ``tx_in_reset``, drops a frame already open to its eof, and kills every event in flight until the flush of its transmit FIFO has ended, which is after ``tx_in_reset`` falls. The word it takes goes through an input register first, so a sof taken in cycle t is dropped exactly when ``tx_in_reset`` is high in cycle t+1 or later, before the frame's eof has been taken. The rewriter follows these rules:
+The MAC discards every word taken while it sees ``tx_in_reset``, drops a frame already open to its eof, and kills every event in flight until the flush of its transmit FIFO has ended, which is after ``tx_in_reset`` falls. The word it takes goes through an input register first, so a sof taken in cycle t is dropped when ``tx_in_reset`` is high in cycle t+1, and a frame still open when the reset comes later is dropped too. The rewriter follows these rules:
 
 - In every cycle with ``tx_in_reset`` high, ``owed`` is set to zero, or to one when a sof is taken in that cycle. If the reset is still seen in the next cycle, that sof is dropped and the count is cleared again. If not, the frame is sent whole and its event is the first to come after the flush.
 - An event in the same cycle as ``tx_in_reset`` is ignored, because it belongs to a frame cut by the reset.
