@@ -67,7 +67,7 @@ Clocks and resets
 Every reset is synchronous to its clock and active low. The integrator asserts each reset for at least four cycles of its own clock and releases it synchronously. Any reset may be asserted alone at any time.
 
 Core reset
-  All core state returns to its reset value: registers, counters, the shared buffer's free list, the queues, the duplicate table and the time counters. Frames held in the buffer are lost. ``pready`` and ``s_axis_tready`` are low during reset. A frame being received on a GMII port is cut and never delivered. A frame being transmitted ends at once with the complement of the correct FCS of the bytes already sent, so every receiver sees it as errored. It counts in no counter.
+  All core state returns to its reset value: registers, counters, the shared buffer's free list, the queues, the duplicate table and the time counters. Frames held in the buffer are lost. ``pready`` and ``s_axis_tready`` are low during reset. A frame being received on a GMII port is cut and never delivered. A frame being transmitted on a GMII port ends at once with the complement of the correct FCS of the bytes already sent, and one on the XGMII is cut by idle characters without a Terminate, so every receiver sees it as errored. It counts in no counter.
 
 Init phase
   After core reset the core runs an init phase that threads the buffer's free list and the queue pool and clears the duplicate table. It ends at most 4,352 core cycles after ``rst_n`` rises and is seen as ``STATUS.INIT_DONE``. Until it ends ``s_axis_tready`` is low and no GMII port takes a frame. Register accesses are served during the init phase, so ``pready`` answers from the first access after reset.
@@ -305,7 +305,7 @@ Port 4 has a second attachment, an XGMII at 10 Gb/s. ``XG_CTRL.ATTACH`` selects 
 Attachment
 ~~~~~~~~~~
 
-``XG_CTRL.ATTACH`` is static configuration outside the shadow sets. A write that changes it completes with ``pslverr`` and changes nothing unless port 4 is out of service in its active set, no commit of port 4 is pending and ``XG_STATUS.IDLE`` is set. ``XG_STATUS.IDLE`` is set while neither MAC of port 4 holds any part of a frame between the core and its pins in either direction. A frame counts from the cycle in which its preamble starts on the receive pins, or its first word is handed to the transmit FIFO, to the cycle in which the core has its last word or the port reports its end. An accepted write takes effect in the next core cycle. Frames on other ports are not touched by it.
+``XG_CTRL.ATTACH`` is static configuration outside the shadow sets. A write that changes it completes with ``pslverr`` and changes nothing unless port 4 is out of service in its active set, no commit of port 4 is pending and ``XG_STATUS.IDLE`` is set. ``XG_STATUS.IDLE`` is set once the GMII receiver of port 4 has been closed for 96 core cycles (port 4 out of service, or attached to the XGMII) and neither MAC holds any part of a frame in either direction. A received frame counts until the core has its last word, and a transmitted frame from the cycle in which its first word is handed to the transmit FIFO to the cycle in which the port reports its end. A frame on the pins of a closed port is not taken and does not count. An accepted write takes effect in the next core cycle. Frames on other ports are not touched by it.
 
 The unselected MAC takes no frame, counts nothing and drives idle: ``gmii_tx_en`` low for the GMII MAC, idle characters in every lane for the XGMII MAC, also while it receives a link fault. After core reset the GMII MAC is selected.
 
@@ -324,7 +324,7 @@ Link fault
 
 A local fault sequence is a Sequence character in lane 0 or lane 4 followed by the data bytes 0x00, 0x00, 0x01 in the next three lanes, and a remote fault sequence ends in 0x02. A column is four lanes, so a word holds two. The receive link-fault state is kept as in the reconciliation sublayer of IEEE 802.3 clause 46:
 
-- It becomes local fault (remote fault) after four fault sequences of that kind within 128 columns with no sequence of the other kind between them, and it changes directly between the two kinds by the same count.
+- It becomes local fault (remote fault) after four fault sequences of that kind, each with fewer than 128 columns between it and the one before, and no sequence of the other kind between them. It changes directly between the two kinds by the same count.
 - It returns to OK after 128 columns without a fault sequence.
 
 ``XG_STATUS.LOCAL_FAULT`` and ``REMOTE_FAULT`` show the state, ``XG_LOCAL_FAULTS`` and ``XG_REMOTE_FAULTS`` count the entries into each, and ``IRQ_STATUS.LINK_FAULT`` is set by every change of either bit. While the state is local fault the transmitter sends remote fault sequences in every column, and while it is remote fault it sends idle. A frame being received when a fault sequence arrives ends as errored.

@@ -104,8 +104,6 @@ Weaknesses
      - ``xg_line_rate`` checks every frame on the XGMII whole, with gaps of 9 to 15 bytes and no underrun, but not a full wire. ``unit_bufq`` keeps port 4's wire 100 % busy in its fast egress phase.
    * - A heavy patch load (every port 4 frame a held Sync read with metadata words 1 to 3, all of 61 to 65 bytes) takes idle slots ahead of port 4 and leaves its egress short of line rate.
      - Patch writes have the first claim on idle slots. A trial of the buffer testbench saw port 4's wire 88 % busy in that case, which no test covers.
-   * - The receive link-fault rule counts four fault sequences within 128 columns. IEEE 802.3 clause 46 restarts its column count at every sequence, and the two readings can differ when sequences are spaced more than 32 columns apart.
-     - ``xg_fault`` and ``unit_xmac`` use only cases that both readings decide alike.
    * - A timed frame on the XGMII always starts in lane 0 and starts the deficit idle count afresh.
      - It keeps the start delay exact. The effect on the average gap of a run with many timed frames is not measured.
    * - The idle flag of the GMII MAC waits 96 core cycles after its port closes before it reports idle.

@@ -506,7 +506,7 @@ XGMII registers
      - IDLE
      - RO
      - 0x0
-     - both MACs of port 4 hold no frame in either direction
+     - the GMII receiver of port 4 has been closed for 96 core cycles and neither MAC holds a frame
    * -
      -
      - 8
