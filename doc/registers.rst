@@ -1454,7 +1454,7 @@ Best-master registers
      - PORTS
      - RO
      - 0x0
-     - state of GMII port p in bits 3p+2:3p (0 DISABLED, 1 LISTENING, 2 MASTER, 3 SLAVE, 4 PASSIVE)
+     - state of GMII port p in bits 3p+2:3p (0 DISABLED, 1 LISTENING, 2 MASTER, 3 SLAVE, 4 PASSIVE), DISABLED until the first sweep after ``ENABLE`` is set
    * -
      -
      - 24
