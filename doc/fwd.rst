@@ -201,7 +201,7 @@ A good interlink frame from a unicast source learns its source for the interlink
    * - any other
      - nothing, counts ``err_rx``
 
-The mode of a host frame's pair, its domain and its epoch are read from the active set of port 0 (pair 0) or port 2 (pair 1) at the end record. A QuadBox pair registers in domain 0, and port 2 of a QuadBox carries the epoch of domain 0. A host frame for a QuadBox pair goes into both rings with one sequence number, so that a break in either ring loses it for no node. Generator frames name one port and keep to it. A generator frame is a port 6 frame with ``hdr_rec_t.gen`` set. Peer delay frames are link-local, so they never enter the duplicate table: a generated one is queued without a request, and a received tagged Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up makes no end-time request either (it may still go to the host when ``ptp_to_host`` is set).
+The mode of a host frame's pair, its domain and its epoch are read from the active set of port 0 (pair 0) or port 2 (pair 1) at the end record. A QuadBox pair registers in domain 0, and port 2 of a QuadBox carries the epoch of domain 0. A host frame for a QuadBox pair goes into both rings with one sequence number, so that a break in either ring loses it for no node. A generator frame for a pair goes to the pair's own two ring ports only, never to its interlink or into the other ring (no ``host_cross``), and one for a single port keeps to that port. A generator frame is a port 6 frame with ``hdr_rec_t.gen`` set. Peer delay frames are link-local, so they never enter the duplicate table: a generated one is queued without a request, and a received tagged Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up makes no end-time request either (it may still go to the host when ``ptp_to_host`` is set).
 
 Table requests
 --------------

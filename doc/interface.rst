@@ -245,7 +245,7 @@ A frame starts with any number of preamble bytes (0x55) followed by the SFD (0xD
 
    * - Condition
      - Counter
-   * - ``gmii_rx_er`` high during the frame
+   * - ``gmii_rx_er`` high during the frame, up to byte 1,536 (byte 0 follows the SFD), at which an oversize frame is cut
      - ``RX_GMII_ERR``
    * - shorter than 64 bytes including FCS
      - ``RX_RUNT``
@@ -256,7 +256,7 @@ A frame starts with any number of preamble bytes (0x55) followed by the SFD (0xD
    * - FCS mismatch
      - ``RX_FCS_ERR``
 
-A good frame counts ``RX_GOOD``. An errored frame is never delivered to the host or an interlink and never sent store-and-forward. A cut-through copy of it that has already started leaves with the complement of its correct FCS.
+A good frame counts ``RX_GOOD``. An errored frame is never delivered to the host or an interlink and never sent store-and-forward. A cut-through copy of it that was granted at its header leaves with the complement of its correct FCS, also when it reaches the wire only after the error is known.
 
 A frame that finds no free buffer cell at its start, or a local frame that finds its source at its quota, is dropped whole and counted in ``DROP_NOCELL`` or ``DROP_QUOTA`` (section Local quotas). A frame that runs out of cells part way is cut at its last stored word, counted in ``TRUNCATED`` and handled as errored in every respect.
 
@@ -374,9 +374,9 @@ A frame is the bytes from the destination address to the end of the payload, wit
    * - 8 to 13
      - send on GMII port TDEST - 8 alone, unchanged
    * - others
-     - the frame is discarded and counted in ``ERRORED`` of port 6
+     - the frame is discarded and counted in ``ERRORED`` of port 6, not in ``RX_GOOD``
 
-``TUSER`` high on the last beat discards the frame. A frame shorter than 14 bytes or longer than 1,518 bytes is discarded and counted. Frames shorter than the minimum are padded with zero bytes on the wire. Host frames are store-and-forward and are never dropped for lack of buffer space. At a frame start ``s_axis_tready`` stays low until the buffer can hold a maximum-size frame under ``HOST_QUOTA`` (section Local quotas), and it is low in core reset and during the init phase.
+``TUSER`` high on the last beat discards the frame. A frame shorter than 14 bytes or longer than 1,518 bytes is discarded and counted. Frames shorter than the minimum are padded with zero bytes on the wire. Host frames are store-and-forward and are never dropped for lack of buffer space. Host traffic needs ``PORT_CTRL.ENABLE`` of port 6 set in its active set. While it is clear, frames from ``s_axis`` are still taken and counted in ``RX_GOOD`` but go nowhere, and no frame is queued for ``m_axis``. At a frame start ``s_axis_tready`` stays low until the buffer can hold a maximum-size frame under ``HOST_QUOTA`` (section Local quotas), and it is low in core reset and during the init phase.
 
 Switch to host (``m_axis``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,6 +500,8 @@ The duplicate table gives the rules "never twice out one port" and "deliver to t
 
 The node keeps one 16-bit sequence counter for both pairs. It is zero after core reset, advances by one for every redundant host frame that is queued on at least one port and for every HSR-tagged peer delay frame, and wraps. A PTP host frame to a pair in PRP node mode leaves without a trailer and takes no number. Host frames sent to one port alone (``TDEST`` 8 to 13) do not use it.
 
+A frame received on a ring port counts ``UNIQUE`` when a copy was queued for the host, also when the frame was taken without a duplicate check, and ``DUPLICATE`` when the table was asked, the host had queue credit and no copy was granted. Copies to the other ring port do not count.
+
 Cut-through and priority
   Ring-to-ring copies leave by cut-through when ``CUT_THROUGH`` is set in the ingress port's set. The transmit side starts a frame only at a frame boundary and takes ring traffic ahead of link-local PTP frames, generator frames and local frames, in that order, and the highest VLAN priority (PCP, or the ingress port's default priority) first within a class. A ring frame therefore waits behind at most one local frame already on the wire.
 
@@ -513,7 +515,7 @@ Step converter
   - correctionField is the Sync's plus the Follow_Up's, plus residence time and ``LINK_DELAY`` as above,
   - the twoStep flag is clear, and every other byte is as received.
 
-  The Follow_Up itself is never forwarded. The host copy of a converted Sync is the two-step Sync as received. Each port holds at most 4 Syncs at a time. A Sync that finds every hold of its port taken is dropped and counted in ``STEP_NOSLOT``. A held Sync whose Follow_Up has not arrived ``HOLD_TIME`` to ``HOLD_TIME`` + 1 units of 4,096 core cycles after its end is dropped and counted in ``STEP_TIMEOUT``, and a Follow_Up that releases nothing is counted in ``STEP_ORPHAN``, all at the ingress port. A dropped Sync reaches no port and leaves no state in the duplicate table. A held Sync counts against the buffer like any other frame, and its port keeps the configuration set of the Sync until the release, so a commit of that port can stay pending for up to the hold time.
+  The Follow_Up itself is never forwarded. The host copy of a converted Sync is the two-step Sync as received. With ``PTP_TO_HOST`` set, the host gets the Follow_Up first and the Sync at its release after it, when both carry the same VLAN priority. Each port holds at most 4 Syncs at a time. A Sync that finds every hold of its port taken is dropped and counted in ``STEP_NOSLOT``. A held Sync whose Follow_Up has not arrived ``HOLD_TIME`` to ``HOLD_TIME`` + 1 units of 4,096 core cycles after its end is dropped and counted in ``STEP_TIMEOUT``, and a Follow_Up that releases nothing is counted in ``STEP_ORPHAN``, all at the ingress port. A dropped Sync reaches no port and leaves no state in the duplicate table. A held Sync counts against the buffer like any other frame, and its port keeps the configuration set of the Sync until the release, so a commit of that port can stay pending for up to the hold time.
 
 Forwarding in PRP node mode
 ---------------------------
@@ -542,7 +544,7 @@ Ports A and B of a pair in PRP node mode are the node's connections to LAN A and
      - PTP
      - A and B unchanged, without a trailer, no duplicate check, and no number of the node's sequence counter
 
-Every decision is made at the end record of a good frame, so an errored frame reaches nobody. The source address is not compared with the node address, so a frame of this node that comes back on a LAN is treated like any other. The duplicate key of a frame with a trailer is the source address and the trailer's sequence number, and the copy that arrives first is delivered. A redundant host frame registers its key with both LAN ports as candidates, so it takes one number of the node's sequence counter and its two copies carry the same number. A valid trailer whose LAN identifier differs from the LAN of the port counts ``WRONG_LAN``, and the frame is still delivered. A frame counts ``UNIQUE`` when a copy was queued for the host, and ``DUPLICATE`` when the table was asked, the host had queue credit and no copy was granted.
+Every decision is made at the end record of a good frame, so an errored frame reaches nobody. The source address is not compared with the node address, so a frame of this node that comes back on a LAN is treated like any other. The duplicate key of a frame with a trailer is the source address and the trailer's sequence number, and the copy that arrives first is delivered. A redundant host frame registers its key with both LAN ports as candidates, so it takes one number of the node's sequence counter and its two copies carry the same number. It is not sent to a LAN port whose entry for its key is already marked (a frame with that key came in there within the forget time and was checked for the host), and this counts in no counter. A valid trailer whose LAN identifier differs from the LAN of the port counts ``WRONG_LAN``, and the frame is still delivered. A frame counts ``UNIQUE`` when a copy was queued for the host, and ``DUPLICATE`` when the table was asked, the host had queue credit and no copy was granted.
 
 Forwarding in RedBox modes
 --------------------------
@@ -586,10 +588,10 @@ HSR-SAN RedBox
      - nowhere
    * - I
      - untagged, group destination
-     - A and B, tagged with the node's next sequence number, and the host
+     - A and B, tagged with the node's next sequence number and the path identifier of the egress port as host frames are, and the host
    * - I
      - untagged, other unicast
-     - A and B, tagged with the node's next sequence number
+     - A and B, tagged with the node's next sequence number and the path identifier of the egress port as host frames are
    * - I
      - HSR-tagged
      - nowhere (``LINK_TAGGED``)
@@ -631,7 +633,7 @@ Proxy node table
 The proxy node table holds 128 addresses, each with its pair. It is organized as 32 sets of four ways, and entry ``e`` is way ``e[6:5]`` of set ``e[4:0]``. The set of an address ``a[47:0]`` (first byte on the wire in bits 47:40, as ``NODE_ADDR``) is the 5-bit hash ``h[i] = XOR of a[j] for every j in 0 to 47 with j mod 5 = i``.
 
 Learning
-  At the good end record of a frame received on an interlink, the source address is learned for the interlink's pair when both the frame's set and the interlink's active set are in a RedBox mode and the source is not a group address. When a valid entry of the set holds that address and pair, its age restarts. Otherwise the lowest free way of the set takes the address with a new age, and ``PROXY_LEARN_MISS`` counts. When all four ways hold valid entries, the address is not learned, and both ``PROXY_LEARN_MISS`` and ``PROXY_OVERFLOW`` count. Errored frames are never learned.
+  At the good end record of a frame received on an interlink, the source address is learned for the interlink's pair when both the frame's set and the interlink's active set are in a RedBox mode, the source is not a group address and the frame is not HSR-tagged. When a valid entry of the set holds that address and pair, its age restarts. Otherwise the lowest free way of the set takes the address with a new age, and ``PROXY_LEARN_MISS`` counts. When all four ways hold valid entries, the address is not learned, and both ``PROXY_LEARN_MISS`` and ``PROXY_OVERFLOW`` count. Errored frames are never learned.
 
 Lookup
   The source and the destination of every header record are looked up among the valid entries of the ingress port's pair when forwarding takes the record. The result is used on the ports of RedBox pairs. On a ring port, a tagged frame from a proxy node is removed as its originator's, and a unicast to a proxy node is not sent to the other ring port. On the interlink, a unicast to another proxy node of the pair is sent nowhere, because that node is on the interlink's own network. It takes no sequence number and makes no table request, and its source is still learned. A learn is seen by the lookups of header records that forwarding takes from the classifiers 17 or more cycles after it has evaluated the learning end record. Records taken earlier may or may not see it.
@@ -692,7 +694,7 @@ The rules of the table are applied as follows:
 - A PTP frame goes to ring ports only when it is a Sync or an Announce and its destination is not the node address. It then goes to the same ports as a tagged frame of its destination. Follow_Up and peer delay frames are never forwarded. A PTP frame reaches the host only when ``PTP_TO_HOST`` is set in the ingress port's set. Copies of a one-step Sync to ring ports of either ring have their correctionField updated by the transparent clock with the link delay of the ingress port.
 - A good two-step Sync on a QuadBox port is held by the step converter as on any ring port, and at its release it is decided at its end, with store-and-forward copies to the destinations of the table above, each a converted one-step Sync.
 - Supervision frames received on a QuadBox port are group frames, so they are sent to the other port of the same ring and into the other ring, reach the host by ``SUP_TO_HOST`` and count ``SUPERVISION_RX``.
-- A host frame with ``TDEST`` of a QuadBox pair goes into both rings, so that a break in either ring loses it for no node. Its ``TDEST`` pair is a QuadBox pair when the active mode of the pair's port A is QuadBox. The ports of that pair are destinations while they are enabled, and the ports of the other ring under the rule of the first bullet. All copies carry one number of the node's sequence counter, which advances once. The frame is registered in the duplicate table in domain 0 with the epoch of the active set of the pair's port A, with every port it is queued on as a candidate. Generator frames are sent to one port (``TDEST`` 8 to 13) and are not affected.
+- A host frame with ``TDEST`` of a QuadBox pair goes into both rings, so that a break in either ring loses it for no node. Its ``TDEST`` pair is a QuadBox pair when the active mode of the pair's port A is QuadBox. The ports of that pair are destinations while they are enabled, and the ports of the other ring under the rule of the first bullet. All copies carry one number of the node's sequence counter, which advances once. The frame is registered in the duplicate table in domain 0 with the epoch of the active set of the pair's port A, with every port it is queued on as a candidate. Generator and supervision frames of a QuadBox pair go to the pair's own two ring ports only.
 
 Duplicate table in QuadBox mode
   All four ring ports are one domain (domain 0) with one epoch. A frame from a QuadBox port uses the key of HSR node mode, the domain 0 and the epoch of its set. Because the tag is kept, every copy of a frame in either ring has the same key, and one entry holds the states of all four ring ports and the host. The duplicate rules of HSR node mode apply to the four ports together:
@@ -952,7 +954,7 @@ IEC 62439-3 was not at hand while this section was written, and these choices fo
 Reception
 ~~~~~~~~~
 
-A frame is a supervision frame when its EtherType (after the VLAN and HSR tags) is 0x88FB and its destination is 01-15-4E-00-01-xx. Such frames follow the rules of a frame with a group destination in the port's mode. They are sent to the other ring port and the interlink and removed as own frames exactly as other tagged group frames are. They reach the host when the ingress port's bit in ``SUP_TO_HOST`` is set, and they never reach it otherwise. All bits are set after core reset. Every good supervision frame that the buffer takes from a GMII port counts ``SUPERVISION_RX`` of that port, whatever forwarding then does with it (own, duplicate or forwarded). Port 6 never counts it.
+A frame is a supervision frame when its EtherType (after the VLAN and HSR tags) is 0x88FB and its destination is 01-15-4E-00-01-xx. Such frames follow the rules of a frame with a group destination in the port's mode. They are sent to the other ring port and the interlink and removed as own frames exactly as other tagged group frames are. They reach the host when the ingress port's bit in ``SUP_TO_HOST`` is set, and they never reach it otherwise. On a PRP LAN a copy kept from the host this way does not count as delivered, so the copy from the other LAN is delivered when that port's bit is set. All bits are set after core reset. Every good supervision frame that the buffer takes from a GMII port counts ``SUPERVISION_RX`` of that port, whatever forwarding then does with it (own, duplicate or forwarded). Port 6 never counts it.
 
 The switch keeps no node table and checks no life of other nodes. The host keeps the node table from the supervision frames delivered to it, so the ports whose frames it needs must have their bit set in ``SUP_TO_HOST``.
 
@@ -991,8 +993,8 @@ Where requests meet
      - the read returns the value before the increment
    * - ``TIME_SNAP`` write and a time set in one cycle
      - the snapshot holds the time before the set
-   * - copies of one frame arriving on A and B at once
-     - the table serves them in a fixed order (lower port first), and exactly one is delivered to the host
+   * - copies of one frame from A and B reaching the duplicate table in the same cycle
+     - the table serves them in a fixed order (lower port first), and exactly one is delivered to the host. Copies whose SFDs fall at the same receive clock edge may reach it in either order, so either may be the one delivered
    * - good end of a held copy while the copy that holds its port is still being received
      - the held copy keeps its queue reservation and waits, and it asks the table again after the next end of any frame has been decided. The end of the copy it waits for is such an end, so it never waits for a frame that has not started. It is sent once the earlier copy has ended errored, and dropped for that port if the earlier copy ended good. A waiting copy never loses its ports. While it waits, its ingress port's next end is held back
    * - host frame and generator frame ready at one frame boundary
@@ -1033,7 +1035,7 @@ The node has one ordinary clock, made of the time base, the servo, the best-mast
 - A sample whose origin nanoseconds (the originTimestamp of a one-step Sync, or the preciseOriginTimestamp of a Follow_Up) are 10^9 or more is refused. It counts ``SERVO_BAD_ORIGIN`` and not ``SERVO_SAMPLES``, and it neither steps, slews, pairs nor moves ``freq_adj``. A Follow_Up refused this way still empties its port's pending two-step Sync. While the time is not acquired, the next good sample steps.
 - The servo steps the PTP time only at the first acquisition after core reset. When both copies of the first Sync reach it together, the first one steps the time and the other is dropped, as is every Sync received before a set of the PTP time (unit note *Servo*, section Samples around a set). After that it moves the time only by slews at ``SLEW_RATE``, so the time never moves back, also across a change of grandmaster, and ``pps`` and ``sample_pulse`` follow the disciplined time.
 - A set pulse to the time base, by ``TIME_SET`` or by the servo's step, ends the slew in progress in the time base and drops everything of the servo that is in flight in that cycle, at every stage: samples, pending two-step Syncs, the held sample, slews, rate updates and a step on its way. After a ``TIME_SET`` the PTP time is exactly the value written plus the time elapsed since, at the rate of ``freq_adj``. Only samples received after the set slew it or change ``freq_adj``, and a servo step that was on its way at the set is dropped for good, since the time is then acquired.
-- When ``GEN_CTRL.ENABLE`` is set, the node sends an Announce every ``GEN_ANNOUNCE_PERIOD`` and a Sync every ``GEN_SYNC_PERIOD`` core cycles to every port in MASTER state: one frame to a pair with a MASTER ring port, sent to both ring ports of that pair in the pair's format like a host frame with ``TDEST`` of that pair, and one frame to a MASTER interlink, sent like a host frame to that port alone. Unlike a host frame, the pair's frame never goes to the pair's interlink in RedBox modes, so an interlink gets generator frames only while it is MASTER itself, with portNumber 3 (port 4) or 4 (port 5). The transparent clock adds the time from the generator to the wire into the correctionField of each Sync. Generator frames go ahead of host frames in the local frame mux and use the buffer's generator reserve.
+- When ``GEN_CTRL.ENABLE`` is set, the node sends an Announce every ``GEN_ANNOUNCE_PERIOD`` and a Sync every ``GEN_SYNC_PERIOD`` core cycles to every port in MASTER state: one frame to a pair with a MASTER ring port, sent to both ring ports of that pair in the pair's format like a host frame with ``TDEST`` of that pair, and one frame to a MASTER interlink, sent like a host frame to that port alone. Unlike a host frame, the pair's frame goes to the pair's own two ring ports only, never to its interlink in RedBox modes or into the other ring of a QuadBox, so an interlink gets generator frames only while it is MASTER itself, with portNumber 3 (port 4) or 4 (port 5). The transparent clock adds the time from the generator to the wire into the correctionField of each Sync. Generator frames go ahead of host frames in the local frame mux and use the buffer's generator reserve.
 - The Sync is one-step while ``GEN_CTRL.TWO_STEP`` is clear. Its originTimestamp is the PTP time at which it was generated, and origin plus correction is the PTP time of its SFD on the wire of each port, less the fraction of a nanosecond below the origin. With the error of the transmit timestamp, origin plus correction lies within -2.25 ns to +1.25 ns of that SFD time.
 - While ``GEN_CTRL.TWO_STEP`` is set, the Sync has the twoStep flag and the same originTimestamp and correction as a one-step Sync. Each Sync frame is followed by a Follow_Up (messageType 8, controlField 2, 44 bytes from the PTP header on) to the same ports, with the same sequenceId, sourcePortIdentity, domainNumber and logMessageInterval, preciseOriginTimestamp equal to the Sync's originTimestamp and a zero correctionField. On every port the Follow_Up leaves after its Sync and before the next Sync. preciseOriginTimestamp plus the correctionFields of Sync and Follow_Up is the PTP time of the Sync's SFD on that port, to the same bound as above.
 - The generator's Syncs, one- or two-step, are completed by the transparent clock, and its Follow_Ups are sent as built. Its two-step Syncs enter on the host port, so the step converter never holds them. A Follow_Up received on a GMII port is still never forwarded, and a two-step Sync received on a GMII port is converted as described under Step converter. ``GEN_SYNC_SENT`` and ``GEN_FOLLOW_UP_SENT`` count the frames taken by the local frame mux, one per group. A Sync that becomes due before the previous Sync and all its Follow_Ups were handed over is skipped and counted in ``GEN_LATE``.

@@ -831,7 +831,7 @@ Counter registers
      - COUNT
      - RO
      - 0x0
-     - good frames received (port 6: host frames taken)
+     - good frames received (port 6: host frames taken, those with an unknown ``TDEST`` excepted)
    * - 0x004
      - RX_FCS_ERR
      - 31:0
@@ -915,7 +915,7 @@ Counter registers
      - COUNT
      - RO
      - 0x0
-     - errored frames seen by forwarding (port 6: also frames with an unknown ``TDEST``)
+     - errored frames taken into the buffer, those counted by the MAC included (port 6: frames with an unknown ``TDEST``)
    * - 0x034
      - OWN
      - 31:0
