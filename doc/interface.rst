@@ -76,7 +76,7 @@ Port receive reset
   A frame being received is cut. When its first word has already crossed into the core, the frame is delivered to the core as errored, counted in ``ERRORED`` and never sent store-and-forward, and a cut-through copy already leaving another port ends with a bad FCS. A frame whose first word has not crossed yet is lost whole and counted in ``RX_RESET_LOST``, and so are whole frames still in the port FIFO. With a core that keeps up, this happens when the reset falls within about 100 ns after the SFD. A frame whose reset is first sampled at the receive clock edge right after its SFD edge is ignored and counted nowhere, and so is a frame whose preamble begins during the reset or the flush. The port takes no frame while its receive domain or the core is in reset, and starts again only at a preamble that begins after both are out of reset and the port FIFO has finished its flush (at most 8 receive clock cycles).
 
 Port transmit reset
-  ``gmii_tx_en`` and ``gmii_tx_er`` are low. A frame being transmitted is cut. While the transmit domain is in reset, frames queued for the port are taken from the queue and discarded, so the buffer never fills behind a port in reset. The first frame started after the reset ends is sent whole.
+  ``gmii_tx_en`` and ``gmii_tx_er`` are low. A frame being transmitted is cut. While the transmit domain is in reset, frames queued for the port are taken from the queue and discarded, so the buffer never fills behind a port in reset. The first frame started after the reset ends is sent whole. On a GMII port the core takes frames again once it has seen the end of the reset and the transmit FIFO has flushed, at most 2 ``gmii_tx_clk`` cycles plus 3 core cycles after the reset ends (the first rising edge of ``gmii_tx_clk`` at which ``gmii_tx_rst_n`` is high). A frame queued for the port after the reset ends therefore starts on the wire at most that much later than on an idle port that was not reset, unless the port is still dropping a frame whose first word reached it while the core saw the reset.
 
   ``TX_RESET_DROP`` counts every frame that the core hands to the port and that the port does not finish because of a transmit reset: the frame cut on the wire, frames whole or in part in the port's transmit FIFO, and frames taken from the queue and discarded during the reset. The core counts a frame as handed over when its first word enters the transmit FIFO and as finished when the port reports the end of its FCS. At a transmit reset every frame handed over and not yet finished counts once, within 40 core cycles after the core sees the reset. So every frame handed to the port counts exactly once in ``TX_FRAMES`` or ``TX_RESET_DROP``. A frame whose FCS ended on the wire within 100 ns before the reset was asserted may be counted in either.
 
@@ -636,7 +636,7 @@ Learning
   At the good end record of a frame received on an interlink, the source address is learned for the interlink's pair when both the frame's set and the interlink's active set are in a RedBox mode, the source is not a group address and the frame is not HSR-tagged. When a valid entry of the set holds that address and pair, its age restarts. Otherwise the lowest free way of the set takes the address with a new age, and ``PROXY_LEARN_MISS`` counts. When all four ways hold valid entries, the address is not learned, and both ``PROXY_LEARN_MISS`` and ``PROXY_OVERFLOW`` count. Errored frames are never learned.
 
 Lookup
-  The source and the destination of every header record are looked up among the valid entries of the ingress port's pair when forwarding takes the record. The result is used on the ports of RedBox pairs. On a ring port, a tagged frame from a proxy node is removed as its originator's, and a unicast to a proxy node is not sent to the other ring port. On the interlink, a unicast to another proxy node of the pair is sent nowhere, because that node is on the interlink's own network. It takes no sequence number and makes no table request, and its source is still learned. A learn is seen by the lookups of header records that forwarding takes from the classifiers 17 or more cycles after it has evaluated the learning end record. Records taken earlier may or may not see it.
+  The source and the destination of every header record are looked up among the valid entries of the ingress port's pair when forwarding takes the record. The result is used on the ports of RedBox pairs. On a ring port, a tagged frame from a proxy node is removed as its originator's, and a unicast to a proxy node is not sent to the other ring port. On the interlink, a unicast to another proxy node of the pair is sent nowhere, because that node is on the interlink's own network. It takes no sequence number and makes no table request, and its source is still learned. A learn is seen by the lookups of header records that forwarding takes from the classifiers 17 or more cycles after it has evaluated the learning end record. Records taken earlier may or may not see it. When no other port, the host included, has frames in the core, forwarding evaluates the end record of a frame of 64 bytes or more from a GMII port at most 3 ``gmii_rx_clk`` cycles plus 48 core cycles after the rising edge of ``gmii_rx_clk`` that samples its last byte. Other traffic can delay it further.
 
 Ageing
   A tick is 2^20 core cycles (2.62144 ms). An entry's age is the number of ticks that started since it was learned or last refreshed. When ``PROXY_FORGET`` is not zero, an entry whose age reaches ``PROXY_FORGET`` is removed within 128 core cycles. ``PROXY_FORGET`` = 0 turns ageing off.
@@ -820,10 +820,10 @@ The turnaround of a response is the time from the request's receive timestamp to
      - HSR tag inserted after the source address, with the node's next sequence number and the port's path identifier
      - IEC 62439-3 Annex A keeps the HSR tag on PTP messages in the ring, so that a receiver checks the LSDU size and drops a truncated message, and every frame on a ring port is a tagged frame
    * - ring port of a pair in PRP node mode
-     - as above, without a PRP trailer
+     - no HSR tag and no PRP trailer
      - peer delay messages are specific to each LAN and bypass duplicate discard (IEC 62439-3 Annex A), and the PRP LAN bridge that is the peer does not keep a trailer
    * - interlink
-     - as above, untagged
+     - as above
      - the peer of an interlink is an ordinary Ethernet port, a SAN or a PRP LAN bridge
 
 Received Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up are accepted with or without a VLAN tag and an HSR tag. A received Pdelay_Req is answered in the format of the port it came in on.
@@ -839,7 +839,7 @@ A Pdelay_Resp matches a request when it comes in on the request's port with the 
 
 in ns x 2^16, with the halving done by an arithmetic shift right. A sample is refused when the two-step turnaround is one second or more, when the turnaround does not fit in 48 bits signed, or when the sample lies outside ±32,768 ns. The filtered link delay of a port is seeded with its first good sample and then moves by (sample - link delay) shifted right arithmetically by ``PD_FILTER.SHIFT`` at every good sample.
 
-An exchange ends at the next tick. It is missed when no matching response (with its follow-up for a two-step peer) came in time, when the request's transmit timestamp is missing, when its sample was refused, when a second matching Pdelay_Resp came in it, or when the port's receive domain was in reset at any time during it. A good sample is held until that tick and enters the filter there, so ``PD_DELAY``, ``PD_SAMPLE`` and the valid flag change at the tick that ends the exchange of the sample.
+An exchange ends at the next tick. It is missed when no matching response (with its follow-up for a two-step peer) came in time, when the request's transmit timestamp is missing, when its sample was refused, when a second matching Pdelay_Resp came in it, or when the port's receive domain was in reset at any time during it. A good sample is held until that tick and enters the filter there, so ``PD_DELAY``, ``PD_SAMPLE`` and the valid flag change at the tick that ends the exchange of the sample. The exchange of a refused sample counts as missed (``PD_RESP_MISSED`` and the run towards ``PD_LOST_LIMIT``) when the calculation refuses the sample, not at the tick.
 
 Two responders
   IEEE 1588 treats several Pdelay_Resp to one Pdelay_Req as a fault of the link. A matching Pdelay_Resp that comes after the first matching one of the same exchange, from the same responder or another, counts ``PD_MULTI_RESP`` once for the exchange, and the exchange gives no sample and is missed. A second response that comes after the tick belongs to no exchange and is ignored.
