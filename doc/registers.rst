@@ -506,7 +506,7 @@ XGMII registers
      - IDLE
      - RO
      - 0x0
-     - both MACs of port 4 hold no frame in either direction
+     - the GMII receiver of port 4 has been closed for 96 core cycles and neither MAC holds a frame
    * -
      -
      - 8
@@ -831,7 +831,7 @@ Counter registers
      - COUNT
      - RO
      - 0x0
-     - good frames received (port 6: host frames taken)
+     - good frames received (port 6: host frames taken, those with an unknown ``TDEST`` excepted)
    * - 0x004
      - RX_FCS_ERR
      - 31:0
@@ -915,7 +915,7 @@ Counter registers
      - COUNT
      - RO
      - 0x0
-     - errored frames seen by forwarding (port 6: also frames with an unknown ``TDEST``)
+     - errored frames taken into the buffer, those counted by the MAC included (port 6: frames with an unknown ``TDEST``)
    * - 0x034
      - OWN
      - 31:0
@@ -1454,7 +1454,7 @@ Best-master registers
      - PORTS
      - RO
      - 0x0
-     - state of GMII port p in bits 3p+2:3p (0 DISABLED, 1 LISTENING, 2 MASTER, 3 SLAVE, 4 PASSIVE)
+     - state of GMII port p in bits 3p+2:3p (0 DISABLED, 1 LISTENING, 2 MASTER, 3 SLAVE, 4 PASSIVE), DISABLED until the first sweep after ``ENABLE`` is set
    * -
      -
      - 24
