@@ -110,7 +110,7 @@ Frames that are ignored whole, with no words, no timestamp and no count:
 - the preamble began while the receive side was in reset (after reset the receiver waits for ``gmii_rx_dv`` low);
 - the FIFO was flushing when the SFD came, that is during a reset of either side or the flush handshake after it.
 
-The flush handshake ends at most 8 port cycles after the receive reset ends, so a frame with a full seven-byte preamble that starts in the first cycle after the reset is taken. The MAC relies on ``rx_open`` being low during core reset and the init phase to ignore frames that begin while the core is in reset.
+The flush handshake ends at most 13 port cycles plus 13 core cycles (18 port cycles) after the receive reset ends, so a frame with a full seven-byte preamble that starts 11 or more port cycles after the reset is taken. The MAC relies on ``rx_open`` being low during core reset and the init phase to ignore frames that begin while the core is in reset.
 
 The core side reads the FIFO into an output register that drives ``rx_o``. The FIFO holds 16 words (128 bytes), which covers the buffer writer's one slot in 16 cycles with margin. If a reset of either side cuts a frame whose sof word has already left on ``rx_o``, the core side ends it with one extra eof word with ``err`` set and no ``rx_evt`` pulse. A cut frame whose sof word has not reached ``rx_o`` disappears with the flush, and so do whole frames still in the FIFO. With a reader that keeps up, that happens only when the reset comes within about 100 ns of the SFD.
 
@@ -231,14 +231,25 @@ Crossing wrappers
 
 ``rsp_sync_toggle`` flips a source flop on each source pulse and detects the change after a two-flop synchronizer. The destination pulse comes two or three destination cycles after the source edge. Source pulses must be at least three destination cycles apart. A reset of either side alone can give one false pulse, which users gate with the flush or reset state they already track.
 
-``rsp_async_fifo`` has gray-coded pointers, a storage of flops written in the write domain and a combinational read. Each side raises a flag in reset and holds it until the other side has echoed it back, then keeps flushing until the echo has fallen again. ``wr_flush`` and ``rd_flush`` are high from the reset to the end of that handshake, and on both sides if either side was reset. While flushing, both pointers stay at zero, ``wr_ready`` and ``rd_valid`` are low, and a reset as short as one cycle of either clock is still seen by the other side.
+``rsp_async_fifo`` has gray-coded pointers, a storage of flops written in the write domain and a combinational read. Each side has its own reset, and a reset of either side flushes both. The sides agree on the flush through a flag and an acknowledgement in each direction, each crossing through ``rsp_sync_level``:
+
+- A side in reset raises its flag and freezes its gray pointer. The reset does not clear the pointer, because the other side may still be reading it.
+- A side that sees the other flag flushes. A flushing side clears its gray pointer one bit per clock, starting when it sees the other flag or its own flag acknowledged, since either way the other side is known to flush. The walk takes one cycle per pointer bit (five for a depth of 16).
+- A side acknowledges the other flag once its own pointer is zero, and drops its own flag once that flag is acknowledged and its pointer is zero.
+- A side ends its flush when its own flag, the other flag, its acknowledgement and the acknowledgement of its flag have all fallen. The acknowledgement is registered, so a side stops flushing at least one cycle after it sees the other flag fall, by which time the last pointer bit cleared before that fall has landed.
+
+Both sides then start from zero pointers, which is the empty state. ``wr_flush`` and ``rd_flush`` are high from the reset to the end of the handshake, and on both sides if either side was reset. While a side flushes, its binary pointer is zero and ``wr_ready`` or ``rd_valid`` is low. A reset as short as one cycle of either clock is still seen by the other side.
+
+As a result, a gray pointer never changes in more than one bit per clock, also across a reset, and it changes by a reset only while the other side flushes. The reading side never takes an entry written before the flush, whatever the relative delay of the synchronized bits. Both flushes end at most 13 write clock cycles plus 13 read clock cycles after the later reset ends, and the first word is written at the first write edge without ``wr_flush``. The pointers get their first value from the same walk after power-up, so the design needs no reset value for them.
+
+The testbench in ``dv/unit/afifo`` replaces ``rsp_sync_level`` by a model in which every bit that changed at the latest source edge is taken one destination cycle late at random, so the flag, the acknowledgement and each pointer bit can arrive in any order that the crossing constraints allow. It runs the FIFO with both clocks at random periods from 2 ns to 9 ns, random traffic and 240 resets of either side alone, of both, and of one side again during the handshake. A scoreboard checks that every word read was written in the current lap, in order and once, that the write side leaves each flush with zero level, that both flushes end within the bound above and that traffic passes after each reset. A second phase runs the receive FIFO of a MAC with ``rsp_mac_rx_core``, writes 64-byte frames back to back from a port clock of 7 ns to 9 ns and resets the write side 160 times in mid-frame. It checks that every frame on ``rx_o`` carries only its own words and that only a whole frame ends without ``err``. ``+seed=N`` picks another sequence. The bound checker ``rsp_async_fifo_chk`` asserts the one-bit pointer steps, the frozen pointers in reset, that a pointer is cleared only while the other side flushes, and that neither side sees more than 16 words held.
 
 Verification
 ------------
 
 ``rsp_mac_chk`` checks the stream handshakes, one sof before any other word, the timestamp on the sof word, a one-cycle transmit event, one-hot ``rx_evt``, no FIFO write when full, that a sof word waits less than 16 cycles for its timestamp and the 12-byte gap. It covers the timestamp queue filling up.
 
-The directed testbench in ``dv/unit/mac`` drives one MAC and the time base with port clocks at +87 ppm and -93 ppm, then -100 ppm and +100 ppm. It computes the FCS with its own CRC and the true edge times from the simulation time. It sends 120 receive frames of random length and kind with 90 transmit frames at the same time, then an overflow, a runt storm behind a stalled reader, a closed port, an underrun, a receive and a transmit reset in mid-frame, a transmit reset with one frame on the wire, one whole in the FIFO and one taken during the reset (three ``reset_drop`` events, no ``frame`` event), each reset on an idle line with a frame right after it, and a core reset in mid-frame on both paths with a transmit frame offered in the first cycle after it. The time base is checked at the end. Before the core reset it checks that every frame taken from ``tx_i`` counted once in ``frame`` or ``reset_drop``. It runs in the simulator and in Verilator (``verilator --binary --timing --assert``) and ends with the line ``N passed, N failed``.
+The directed testbench in ``dv/unit/mac`` drives one MAC and the time base with port clocks at +87 ppm and -93 ppm, then -100 ppm and +100 ppm. It computes the FCS with its own CRC and the true edge times from the simulation time. It sends 120 receive frames of random length and kind with 90 transmit frames at the same time, then an overflow, a runt storm behind a stalled reader, a closed port, an underrun, a receive and a transmit reset in mid-frame, a transmit reset with one frame on the wire, one whole in the FIFO and one taken during the reset (three ``reset_drop`` events, no ``frame`` event), each reset on an idle line with a frame after it (its preamble 11 port cycles after a receive reset), and a core reset in mid-frame on both paths with a transmit frame offered in the first cycle after it. The time base is checked at the end. Before the core reset it checks that every frame taken from ``tx_i`` counted once in ``frame`` or ``reset_drop``. It runs in the simulator and in Verilator (``verilator --binary --timing --assert``) and ends with the line ``N passed, N failed``.
 
 .. list-table::
    :header-rows: 1
@@ -247,10 +258,10 @@ The directed testbench in ``dv/unit/mac`` drives one MAC and the time base with 
      - Checks
      - Result
    * - simulator, seed as committed
-     - 35,527
+     - 35,876
      - 0 failed
    * - Verilator
-     - 36,069
+     - 26,702
      - 0 failed
 
 Synthesis of one MAC with the time base at the slow ASAP7 corner met the 2.5 ns core clock with 46 ps to spare at the area-oriented setting, 19,710 cells of which 5,776 are flops.

@@ -1,5 +1,6 @@
 rtl/common/rsp_stream_hold_chk.sv
 rtl/common/rsp_event_counter_chk.sv
+rtl/common/rsp_async_fifo_chk.sv
 rtl/bufmgr/rsp_bufmgr_chk.sv
 rtl/bufmgr/rsp_bufmgr_fifo_chk.sv
 rtl/bufmgr/rsp_bufmgr_frame_fifo_chk.sv

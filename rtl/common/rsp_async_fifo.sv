@@ -20,8 +20,10 @@ module rsp_async_fifo #(
 
   localparam int Depth = 1 << DEPTH_LOG2;
   localparam int PtrW = DEPTH_LOG2 + 1;
+  localparam int StepW = $clog2(PtrW + 1);
 
   typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [StepW-1:0] step_t;
 
   function automatic ptr_t bin2gray(input ptr_t bin);
     return bin ^ (bin >> 1);
@@ -38,15 +40,28 @@ module rsp_async_fifo #(
 
   logic [WIDTH-1:0] mem[Depth];
 
-  // Each side raises its flag while in reset and keeps it until the other side
-  // has echoed it back, then flushes until the echo has fallen again. A short
-  // reset on the fast side is therefore never missed by the slow side.
+  // Each side raises its flag in reset and holds it until the other side has
+  // acknowledged it. A side acknowledges a flag once it sees it and its own
+  // gray pointer is zero, and flushes until the flag and its acknowledgement
+  // have both fallen again. The acknowledgement is registered, so it also
+  // keeps the flush one cycle past the fall of the other flag, by which time
+  // the last pointer bit launched before that fall has landed.
   logic wr_flag;
+  logic wr_ack;
   logic wr_sees_rd_flag;
-  logic wr_echo;
+  logic wr_echo;  // the read side has acknowledged wr_flag
+  logic wr_quiet;  // the read side is known to be flushing
+  logic wr_walk;
+  logic wr_cleared;
+  step_t wr_step;
   logic rd_flag;
+  logic rd_ack;
   logic rd_sees_wr_flag;
-  logic rd_echo;
+  logic rd_echo;  // the write side has acknowledged rd_flag
+  logic rd_quiet;  // the write side is known to be flushing
+  logic rd_walk;
+  logic rd_cleared;
+  step_t rd_step;
 
   ptr_t wr_bin;
   ptr_t wr_gray;
@@ -65,7 +80,7 @@ module rsp_async_fifo #(
   ) u_sync_to_wr (
       .clk  (wr_clk),
       .rst_n(wr_rst_n),
-      .d    ({rd_flag, rd_sees_wr_flag}),
+      .d    ({rd_flag, rd_ack}),
       .q    ({wr_sees_rd_flag, wr_echo})
   );
 
@@ -75,28 +90,65 @@ module rsp_async_fifo #(
   ) u_sync_to_rd (
       .clk  (rd_clk),
       .rst_n(rd_rst_n),
-      .d    ({wr_flag, wr_sees_rd_flag}),
+      .d    ({wr_flag, wr_ack}),
       .q    ({rd_sees_wr_flag, rd_echo})
   );
+
+  assign wr_quiet   = wr_sees_rd_flag || wr_echo;
+  assign rd_quiet   = rd_sees_wr_flag || rd_echo;
+  assign wr_cleared = wr_step == step_t'(PtrW);
+  assign rd_cleared = rd_step == step_t'(PtrW);
 
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n) begin
       wr_flag <= 1'b1;
-    end else if (wr_echo) begin
-      wr_flag <= 1'b0;
+      wr_ack  <= 1'b0;
+    end else begin
+      if (wr_echo && wr_cleared) begin
+        wr_flag <= 1'b0;
+      end
+      wr_ack <= wr_sees_rd_flag && wr_cleared;
     end
   end
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
       rd_flag <= 1'b1;
-    end else if (rd_echo) begin
-      rd_flag <= 1'b0;
+      rd_ack  <= 1'b0;
+    end else begin
+      if (rd_echo && rd_cleared) begin
+        rd_flag <= 1'b0;
+      end
+      rd_ack <= rd_sees_wr_flag && rd_cleared;
     end
   end
 
-  assign wr_flush = !wr_rst_n || wr_flag || wr_echo || wr_sees_rd_flag;
-  assign rd_flush = !rd_rst_n || rd_flag || rd_echo || rd_sees_wr_flag;
+  assign wr_flush = !wr_rst_n || wr_flag || wr_ack || wr_sees_rd_flag || wr_echo;
+  assign rd_flush = !rd_rst_n || rd_flag || rd_ack || rd_sees_wr_flag || rd_echo;
+
+  // POINTER CLEARING
+  // The reset leaves the gray pointers alone, because the other side may still
+  // be reading them. Once the other side is known to be flushing, a pointer is
+  // cleared one bit per clock, so the other side never samples a jump of
+  // several bits. The walk also gives the pointers their value after power-up.
+  assign wr_walk  = wr_rst_n && wr_flush && wr_quiet && !wr_cleared;
+  assign rd_walk  = rd_rst_n && rd_flush && rd_quiet && !rd_cleared;
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n || !wr_flush) begin
+      wr_step <= '0;
+    end else if (wr_walk) begin
+      wr_step <= wr_step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n || !rd_flush) begin
+      rd_step <= '0;
+    end else if (rd_walk) begin
+      rd_step <= rd_step + 1'b1;
+    end
+  end
 
   // WRITE SIDE
   rsp_sync_level #(
@@ -116,10 +168,16 @@ module rsp_async_fifo #(
 
   always_ff @(posedge wr_clk) begin
     if (!wr_rst_n || wr_flush) begin
-      wr_bin  <= '0;
-      wr_gray <= '0;
+      wr_bin <= '0;
     end else if (push) begin
-      wr_bin  <= wr_bin + 1'b1;
+      wr_bin <= wr_bin + 1'b1;
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_walk) begin
+      wr_gray <= wr_gray & ~(ptr_t'(1) << wr_step);
+    end else if (push) begin
       wr_gray <= bin2gray(wr_bin + 1'b1);
     end
   end
@@ -147,10 +205,16 @@ module rsp_async_fifo #(
 
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n || rd_flush) begin
-      rd_bin  <= '0;
-      rd_gray <= '0;
+      rd_bin <= '0;
     end else if (pop) begin
-      rd_bin  <= rd_bin + 1'b1;
+      rd_bin <= rd_bin + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_walk) begin
+      rd_gray <= rd_gray & ~(ptr_t'(1) << rd_step);
+    end else if (pop) begin
       rd_gray <= bin2gray(rd_bin + 1'b1);
     end
   end
