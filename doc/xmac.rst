@@ -90,7 +90,7 @@ The core side is the GMII one with the timed bit added to the FIFO entry. The tr
 
 The gap is counted from the terminate, which is part of it, to the start character. The target is 12 bytes. A start that would fall in lanes 1 to 3 of a column moves back to the column start while the deficit idle count stays within 3 bytes, else forward to the next column, and the count changes by the lanes moved. A frame that starts later than its earliest position, because it was not ready, clears the count. Back-to-back gaps are therefore 9 to 15 bytes and average 12 bytes. A start in lane 0 or lane 4 follows from the position of the terminate.
 
-The FCS is the complement of the correct one when the eof word has ``err`` set, when the stage is empty as the next word is needed (underrun) or when a core reset reaches the MAC in mid-frame. An underrun or a core reset puts the complemented FCS of the bytes sent so far behind the last byte, and the rest of the frame's words are dropped as they arrive. ``tx_evt`` and ``reset_drop`` behave as on GMII (Port MAC note, section Transmit), with a drained frame taking the place of a sent one in the pending count.
+The FCS is the complement of the correct one when the eof word has ``err`` set, when the stage is empty as the next word is needed (underrun) or when a core reset reaches the MAC in mid-frame. An underrun or a core reset puts the complemented FCS of the bytes sent so far behind the last byte, and the rest of the frame's words are dropped as they arrive. In the top a core reset also returns port 4 to the GMII, and that change reaches the transmit side before the complemented FCS does, so there the frame is cut by idle characters without a Terminate. ``tx_evt`` and ``reset_drop`` behave as on GMII (Port MAC note, section Transmit), with a drained frame taking the place of a sent one in the pending count.
 
 Fault sending and draining
 --------------------------
