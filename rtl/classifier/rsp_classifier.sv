@@ -53,7 +53,12 @@ module rsp_classifier
 
   logic meta_push;
   logic data_take;
+  logic eof_push;
   meta0_t meta_word;
+  logic [WORD_W-1:0] last_word;
+  logic [LAST_W:0] eof_bytes;
+  logic eof_err;
+  logic lsdu_bad;
 
   assign meta_push = (state == FR_IDLE) && in_i.valid && in_i.word.sof && fifo_in_ready;
   assign data_take = (state == FR_DATA) && in_i.valid && fifo_in_ready;
@@ -68,6 +73,8 @@ module rsp_classifier
     meta_word.cfg_set = cfg_idx;
   end
 
+  // The eof word is held back until the LSDU check is done, so its err also
+  // carries an LSDU size mismatch to the buffer and to every cut-through copy.
   always_comb begin
     fifo_in_word = in_i.word;
     fifo_in_word.sof = 1'b0;
@@ -77,10 +84,16 @@ module rsp_classifier
       fifo_in_word.data = WORD_W'(meta_word);
       fifo_in_word.sof = 1'b1;
       fifo_in_word.meta = 1'b1;
+    end else if (state == FR_END) begin
+      fifo_in_word = '0;
+      fifo_in_word.data = last_word;
+      fifo_in_word.eof = 1'b1;
+      fifo_in_word.last_bytes = eof_bytes[LAST_W-1:0];
+      fifo_in_word.err = eof_err || lsdu_bad;
     end
   end
 
-  assign fifo_in_valid = meta_push || data_take;
+  assign fifo_in_valid = meta_push || (data_take && !in_i.word.eof) || eof_push;
 
   // A stray word outside a frame is dropped, and a sof word waits in
   // FR_IDLE for the cycle that queues its metadata word.
@@ -113,11 +126,8 @@ module rsp_classifier
   // FRAME CAPTURE
   logic [WORD_W-1:0] frame_words[KeepWords];
   logic [WORD_W-1:0] prev_word;
-  logic [WORD_W-1:0] last_word;
   logic [WordIdxW-1:0] word_idx;
   flen_t rx_bytes;
-  logic [LAST_W:0] eof_bytes;
-  logic eof_err;
   ts_t rx_ts;
   logic [3:0] host_dest;
   logic frame_gen;
@@ -379,6 +389,27 @@ module rsp_classifier
     end
   end
 
+  // LSDU CHECK
+  // The compare result goes out with the eof word and is kept for the records.
+  logic eof_sent;
+  logic lsdu_err;
+
+  assign lsdu_bad = hdr_rec.hsr && (hdr_rec.hsr_lsdu != expect_lsdu);
+  assign eof_push = (state == FR_END) && end_calc && !eof_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eof_sent <= 1'b0;
+      lsdu_err <= 1'b0;
+    end else if (frame_done) begin
+      eof_sent <= 1'b0;
+      lsdu_err <= 1'b0;
+    end else if (eof_push && fifo_in_ready) begin
+      eof_sent <= 1'b1;
+      lsdu_err <= lsdu_bad;
+    end
+  end
+
   // END RECORD
   end_rec_t end_rec;
   logic end_push;
@@ -400,7 +431,7 @@ module rsp_classifier
     end_rec.cfg_set = frame_cfg;
     end_rec.err = eof_err || trunc_seen;
     end_rec.len = rx_bytes;
-    end_rec.hsr_lsdu_ok = !has_hsr || (type_known && (hdr_rec.hsr_lsdu == expect_lsdu));
+    end_rec.hsr_lsdu_ok = !has_hsr || (type_known && !lsdu_err);
     end_rec.prp = trailer_ok;
     end_rec.prp_seq = {trailer_byte[0], trailer_byte[1]};
     end_rec.prp_path = trailer_lan;
@@ -425,9 +456,9 @@ module rsp_classifier
 
   logic ptp_send;
 
-  assign ptp_send = is_ptp && hdr_done && !eof_err && ptp_wanted;
+  assign ptp_send = is_ptp && hdr_done && !eof_err && !lsdu_err && ptp_wanted;
   assign ptp_slot_free = !ptp_o.valid || ptp_o.ready;
-  assign end_push = (state == FR_END) && end_calc && hdr_sent && end_fifo_ready &&
+  assign end_push = (state == FR_END) && eof_sent && hdr_sent && end_fifo_ready &&
       (!adm_admitted || trunc_known) && (!ptp_send || ptp_slot_free);
   assign frame_done = end_push;
 

@@ -11,6 +11,8 @@ module rsp_classifier_chk
     input logic     out_ready,
     input word_t    out_word,
     input logic     admit_valid,
+    input logic     trunc_valid,
+    input logic     truncated,
     input logic     hdr_valid,
     input logic     hdr_ready,
     input hdr_rec_t hdr_rec,
@@ -122,6 +124,98 @@ module rsp_classifier_chk
   a_no_idle_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (frames_in == end_taken));
 
+  // EOF ERR AGAINST THE RECORDS
+  // The err of every eof word handed to the buffer must say what forwarding
+  // reads from the records: the receive err or an LSDU size mismatch of a
+  // tagged frame. A frame the buffer truncated is errored whatever its eof word said.
+  localparam int QueueDepth = 8;
+  localparam int PtrW = $clog2(QueueDepth);
+
+  logic [QueueDepth-1:0] eof_err_q;
+  logic [QueueDepth-1:0] hsr_q;
+  logic [QueueDepth-1:0] trunc_q;
+  logic [QueueDepth-1:0] want_err_q;
+  logic [QueueDepth-1:0] want_trunc_q;
+  logic [PtrW:0] eof_wr;
+  logic [PtrW:0] eof_rd;
+  logic [PtrW:0] hsr_wr;
+  logic [PtrW:0] hsr_rd;
+  logic [PtrW:0] trunc_wr;
+  logic [PtrW:0] trunc_rd;
+  logic [PtrW:0] want_wr;
+  logic [PtrW:0] want_rd;
+  logic out_eof;
+  logic end_take;
+  logic end_hsr;
+  logic end_trunc;
+  logic end_errored;
+  logic compare;
+  logic got_err;
+  logic want_err;
+  logic want_trunc;
+
+  assign out_eof = out_valid && out_ready && out_word.eof;
+  assign end_take = end_valid && end_ready;
+  assign end_hsr = hsr_q[hsr_rd[PtrW-1:0]];
+  assign end_trunc = end_rec.admitted && trunc_q[trunc_rd[PtrW-1:0]];
+  assign end_errored = end_rec.err || (end_hsr && !end_rec.hsr_lsdu_ok);
+  assign compare = (eof_wr != eof_rd) && (want_wr != want_rd);
+  assign got_err = eof_err_q[eof_rd[PtrW-1:0]];
+  assign want_err = want_err_q[want_rd[PtrW-1:0]];
+  assign want_trunc = want_trunc_q[want_rd[PtrW-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eof_wr   <= '0;
+      eof_rd   <= '0;
+      hsr_wr   <= '0;
+      hsr_rd   <= '0;
+      trunc_wr <= '0;
+      trunc_rd <= '0;
+      want_wr  <= '0;
+      want_rd  <= '0;
+    end else begin
+      if (out_eof) begin
+        eof_err_q[eof_wr[PtrW-1:0]] <= out_word.err;
+        eof_wr <= eof_wr + 1'b1;
+      end
+      if (hdr_valid && hdr_ready) begin
+        hsr_q[hsr_wr[PtrW-1:0]] <= hdr_rec.hsr;
+        hsr_wr <= hsr_wr + 1'b1;
+      end
+      if (trunc_valid) begin
+        trunc_q[trunc_wr[PtrW-1:0]] <= truncated;
+        trunc_wr <= trunc_wr + 1'b1;
+      end
+      if (end_take) begin
+        want_err_q[want_wr[PtrW-1:0]] <= end_errored;
+        want_trunc_q[want_wr[PtrW-1:0]] <= end_trunc;
+        want_wr <= want_wr + 1'b1;
+        hsr_rd <= hsr_rd + 1'b1;
+        if (end_rec.admitted) begin
+          trunc_rd <= trunc_rd + 1'b1;
+        end
+      end
+      if (compare) begin
+        eof_rd  <= eof_rd + 1'b1;
+        want_rd <= want_rd + 1'b1;
+      end
+    end
+  end
+
+  a_trunc_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_take && end_rec.admitted |-> trunc_wr != trunc_rd);
+
+  a_eof_err_is_errored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compare |-> want_trunc ? want_err : (got_err == want_err));
+
+  a_scoreboard_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (PtrW + 1)'(eof_wr - eof_rd) < (PtrW + 1)'(QueueDepth) &&
+      (PtrW + 1)'(want_wr - want_rd) < (PtrW + 1)'(QueueDepth));
+
 endmodule
 
 bind rsp_classifier rsp_classifier_chk u_classifier_chk (
@@ -134,6 +228,8 @@ bind rsp_classifier rsp_classifier_chk u_classifier_chk (
     .out_ready  (out_o.ready),
     .out_word   (out_o.word),
     .admit_valid(admit_i.valid),
+    .trunc_valid(admit_i.trunc_valid),
+    .truncated  (admit_i.truncated),
     .hdr_valid  (hdr_o.valid),
     .hdr_ready  (hdr_o.ready),
     .hdr_rec    (hdr_o.rec),

@@ -55,6 +55,7 @@ module tb;
   frame_c out_q[$], hdr_q[$], end_q[$], ptp_q[$], adm_q[$];
   int passed = 0, failed = 0;
   int n_prp = 0, n_ptp = 0, n_sup = 0, n_hsr_bad = 0, n_short = 0, n_lookalike = 0;
+  int n_lsdu_err = 0;
 
   function automatic bytes_t rnd(int n);
     bytes_t r;
@@ -145,10 +146,15 @@ module tb;
     endcase
     while (f.kind != "short" && f.data.size() < 60) f.data.push_back(0);
 
-    // Correct the HSR LSDU size on most tagged frames.
+    // Correct the HSR LSDU size on most tagged frames, leave it random on some
+    // and put it off by 1 to 20 bytes either way on others.
     if (hsr && f.data.size() >= (vlan ? 20 : 16) && $urandom_range(0, 5) != 0) begin
       int t = vlan ? 16 : 12;
       lsdu = f.data.size() - 14 - (vlan ? 4 : 0);
+      if ($urandom_range(0, 4) == 0) begin
+        lsdu += $urandom_range(0, 1) ? $urandom_range(1, 20) : -$urandom_range(1, 20);
+        f.kind = {f.kind, " lsdu"};
+      end
       f.data[t+2][3:0] = 4'(lsdu >> 8);
       f.data[t+3] = 8'(lsdu);
     end
@@ -161,6 +167,17 @@ module tb;
   endfunction
 
   // EXPECTED RECORDS
+  // A parsed HSR tag whose LSDU size is wrong makes the frame errored.
+  function automatic bit lsdu_bad(frame_c f);
+    int len = f.data.size();
+    bit vlan, hsr;
+    int t;
+    vlan = len >= 14 && be(f.data, 12, 2) == 16'h8100;
+    t = vlan ? 16 : 12;
+    hsr = len >= t + 2 && be(f.data, t, 2) == 16'h892F;
+    return hsr && len >= t + 8 && (be(f.data, t + 2, 2) & 12'hFFF) != len - 14 - (vlan ? 4 : 0);
+  endfunction
+
   task automatic check_hdr(frame_c f, hdr_rec_t r);
     int len = f.data.size();
     bit vlan, hsr, known, ptp, complete;
@@ -274,7 +291,7 @@ module tb;
     hsr = len >= t + 2 && be(f.data, t, 2) == 16'h892F;
     p = t + (hsr ? 6 : 0) + 2;
     w = '0;
-    if (f.err || len < p + 8 || be(f.data, p - 2, 2) != 16'h88F7) return 0;
+    if (f.err || lsdu_bad(f) || len < p + 8 || be(f.data, p - 2, 2) != 16'h88F7) return 0;
     msg = 4'(fbyte(f.data, p));
     case (msg)
       PTP_SYNC, PTP_FOLLOW_UP, PTP_PDELAY_REQ: need = 44;
@@ -406,10 +423,12 @@ module tb;
             out_bytes++;
           end
           if (out_s.word.meta || out_s.word.eof != (out_bytes >= cur_out.data.size()) ||
-              (out_s.word.eof && out_s.word.err != cur_out.err)) begin
+              (out_s.word.eof && out_s.word.err != (cur_out.err || lsdu_bad(cur_out)))) begin
             failed++;
-            $display("FAIL output framing at byte %0d", out_bytes);
+            $display("FAIL output framing of %s frame at byte %0d, err %0b", cur_out.kind,
+                     out_bytes, out_s.word.err);
           end
+          if (out_s.word.eof && !cur_out.err && lsdu_bad(cur_out) && out_s.word.err) n_lsdu_err++;
         end
       end
       if (hdr_s.valid && hdr_s.ready) check_hdr(hdr_q.pop_front(), hdr_s.rec);
@@ -489,8 +508,13 @@ module tb;
       failed++;
       $display("FAIL busy after traffic");
     end
+    if (n_lsdu_err < 50) begin
+      failed++;
+      $display("FAIL only %0d good frames with a wrong LSDU size ended errored", n_lsdu_err);
+    end
     $display("classifier: prp %0d lookalike %0d ptp %0d supervision %0d bad lsdu %0d short %0d max stall %0d",
              n_prp, n_lookalike, n_ptp, n_sup, n_hsr_bad, n_short, max_stall);
+    $display("classifier: %0d eof words errored for their LSDU size alone", n_lsdu_err);
     $display("classifier: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("classifier test failed");
     $finish;
