@@ -91,7 +91,7 @@ A timer counts microseconds as 400 core cycles and gives a tick every ``PD_INTER
      - issue (to done), receive reset (to lost), tick (missed)
    * - done
      - sample handed to the pipeline
-     - tick
+     - receive reset (to lost), tick
    * - lost
      - the receive domain was reset during the exchange
      - tick (missed)
@@ -102,7 +102,7 @@ The identity is kept per exchange rather than read from ``clock_id``, so that a 
 
 A matching Pdelay_Resp after the first one of the same exchange, from any responder and in any state, marks the exchange as answered twice and counts ``PD_MULTI_RESP`` once. Such an exchange gives no sample. A good sample therefore waits in a per-port result register for the tick that ends its exchange, and only then enters the filter with ``PD_SAMPLE`` and the valid flag. A sample whose pipeline result comes back after that tick (it was issued within the pipeline depth of the tick) is committed when it arrives, unless the exchange was marked. The filter does not move between the issue of a sample and its commit, because a port commits at most one sample per exchange, so the filtered value that the pipeline read is still current.
 
-An exchange closed at a tick in any state but idle and done counts ``PD_RESP_MISSED``, and so does a done exchange that was answered twice. A sample that fails its range checks in the pipeline counts as missed when it comes back. Every missed exchange adds one to the port's missed-in-a-row count, and a committed sample clears it. When the count reaches ``PD_LOST_LIMIT`` (0 acts as 1), the port's link delay becomes invalid. At most one miss falls in a cycle, because the pipeline results of a port come back within 8 cycles of their issue and ticks are at least 400 cycles apart.
+An exchange closed at a tick in any state but idle and done counts ``PD_RESP_MISSED``, and so does a done exchange that was answered twice. A sample that fails its range checks in the pipeline counts as missed when it comes back. The pipeline result of a lost exchange is dropped whenever it comes back, so a receive reset after the response costs the exchange its sample and counts one miss. Every missed exchange adds one to the port's missed-in-a-row count, and a committed sample clears it. When the count reaches ``PD_LOST_LIMIT`` (0 acts as 1), the port's link delay becomes invalid. At most one miss falls in a cycle, because the pipeline results of a port come back within 8 cycles of their issue and ticks are at least 400 cycles apart.
 
 Because every exchange ends at the next tick, a receive reset, a dropped frame or a lost event can cost at most the exchanges they touch, and the unit never waits for anything that may not come.
 
@@ -170,7 +170,7 @@ Verification
 
 The unit testbench (``dv/unit/pdelay``) plays the six classifiers, the rewriters and the host adapter. A peer model on each port answers the requests it takes from ``gen_o``, as a one-step or two-step responder with random turnaround, correctionFields, late, wrong or missing answers and receive resets. Its reference computes every sample, the filter and the valid flag from this note in 64-bit integer arithmetic, and compares the link delay, the flags and every counter after each interval. It also compares every generated frame byte for byte with the IEEE 1588 layout written in the testbench, with random backpressure on ``gen_o`` and on the records (the other PTP units' part of ``ready``).
 
-The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 17 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, samples at both ends of the range, a new clock identity during the exchange (the same value on every port), a follow-up from another responder ahead of the right one (which is sometimes missing), and the faults a second Pdelay_Resp from another responder, no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset, sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
+The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 18 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, samples at both ends of the range, a new clock identity during the exchange (the same value on every port), a follow-up from another responder ahead of the right one (which is sometimes missing), and the faults a second Pdelay_Resp from another responder, no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset before the response, receive reset after the complete response (1 to 10 cycles or up to 2,000 cycles after its last record), sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
 
 .. list-table::
    :header-rows: 1
@@ -178,9 +178,9 @@ The run starts with peer delay off for three intervals, then runs 90 intervals o
    * - Run
      - Result
    * - simulator (``make test-only ONLY=unit_pdelay``)
-     - 560,713 checks passed, no assertion failed; 577 requests, 12,971 answers, 266 good samples, 70 invalidations, 21 identity changes during an exchange
+     - 559,270 checks passed, no assertion failed; 577 requests, 12,936 answers, 288 good samples, 42 invalidations, 36 identity changes during an exchange
    * - Verilator (``make test-unit-verilator ONLY=unit_pdelay``)
-     - 558,149 checks passed, no assertion failed; 577 requests, 12,909 answers, 277 good samples, 60 invalidations, 32 identity changes during an exchange
+     - 557,508 checks passed, no assertion failed; 577 requests, 12,893 answers, 286 good samples, 68 invalidations, 27 identity changes during an exchange
 
 The two simulators draw different random values from the same seed, so their figures differ.
 

@@ -173,6 +173,7 @@ module rsp_pdelay
     logic                      multi;  // a second matching Pdelay_Resp came
     logic                      enabled;
     logic                      open;  // an exchange waits for something
+    logic                      live;  // an exchange has not ended yet
     logic                      match;
     logic                      resp_match;
     logic                      resp_in;
@@ -184,7 +185,7 @@ module rsp_pdelay
     logic                      wb_now;  // result of the exchange in progress
     logic                      wb_late;  // result of the exchange closed at the last tick
     logic                      in_calc;
-    logic                      discard;  // result in the pipeline dropped by ENABLE
+    logic                      discard;  // result in the pipeline dropped by ENABLE or a reset
     logic                      late;
     logic                      late_multi;
     logic                      held;
@@ -214,6 +215,7 @@ module rsp_pdelay
     assign ex_id = port_identity(ex_clock, port_t'(p));
     assign enabled = pcfg.enable[p];
     assign open = (state == EX_WAIT) || (state == EX_FOLLOW) || (state == EX_READY);
+    assign live = open || (state == EX_DONE);
 
     // Record matching
     assign match = (rec[p].seq_id == seq) && (rec[p].req_port_id == ex_id);
@@ -257,7 +259,7 @@ module rsp_pdelay
         if (req_ts_i[p].valid && open && !t1_valid) begin
           t1_valid <= 1'b1;
         end
-        if (open && rx_in_reset[p]) begin
+        if (live && rx_in_reset[p]) begin
           state <= EX_LOST;
         end else if (issue[p]) begin
           state <= EX_DONE;
@@ -325,8 +327,10 @@ module rsp_pdelay
     // A good sample waits for the tick that ends its exchange, so that a second
     // Pdelay_Resp arriving after it can still keep it out of the filter. The filter
     // does not move in between, because a port commits one sample per exchange.
+    // The result of an exchange lost to a receive reset is dropped, also when it
+    // comes back after the tick, so the exchange counts one miss and no sample.
     assign wb_here = wb_valid && (wb_port == port_t'(p));
-    assign wb_use = wb_here && enabled && !discard;
+    assign wb_use = wb_here && enabled && !discard && (late || (state != EX_LOST));
     assign wb_now = wb_use && !late;
     assign wb_late = wb_use && late;
     assign result_ok = held || (wb_now && wb_ok);
@@ -343,7 +347,7 @@ module rsp_pdelay
         if (issue[p]) in_calc <= 1'b1;
         else if (wb_here) in_calc <= 1'b0;
         if (wb_here) discard <= 1'b0;
-        else if (!enabled && in_calc) discard <= 1'b1;
+        else if ((!enabled || ((state == EX_LOST) && !late)) && in_calc) discard <= 1'b1;
       end
     end
 

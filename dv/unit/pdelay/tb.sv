@@ -28,6 +28,7 @@ module tb;
     EX_NO_FU,       // two-step without its follow-up, or with a wrong one
     EX_NO_T1,
     EX_RX_RESET,
+    EX_RX_RESET_DONE,  // receive reset after the response is complete, before the tick
     EX_RANGE,       // sample outside ±32,768 ns
     EX_SECONDS,     // two-step turnaround of two seconds or negative
     EX_TURN_WIDE    // turnaround beyond 48 bits signed
@@ -179,6 +180,9 @@ module tb;
   sched_t1_t  t1_q        [NUM_GMII][$];
   longint     reset_from  [NUM_GMII];
   longint     reset_until [NUM_GMII];
+  bit         reset_armed [NUM_GMII];  // reset once the record below is taken
+  logic [3:0] reset_msg   [NUM_GMII];
+  logic [15:0] reset_seq  [NUM_GMII];
 
   function automatic void schedule_rec(input int port, input longint due, input ptp_rec_t rec);
     sched_rec_t item;
@@ -323,7 +327,7 @@ module tb;
         default: return ($urandom_range(99) < two_step_percent) ? EX_TWO_STEP : EX_ONE_STEP;
       endcase
     end
-    case ($urandom_range(9))
+    case ($urandom_range(10))
       0: return EX_NO_RESP;
       1: return EX_WRONG_SEQ;
       2: return EX_WRONG_ID;
@@ -333,6 +337,7 @@ module tb;
       6: return EX_RX_RESET;
       7: return EX_RANGE;
       8: return EX_SECONDS;
+      9: return EX_RX_RESET_DONE;
       default: return EX_TURN_WIDE;
     endcase
   endfunction
@@ -386,7 +391,8 @@ module tb;
 
     two = (kind == EX_TWO_STEP) || (kind == EX_NO_FU) || (kind == EX_SECONDS) ||
         (kind == EX_FU_OTHER) || ((kind == EX_EDGE || kind == EX_DUPLICATE || kind == EX_T1_LATE ||
-                                   kind == EX_ID_CHANGE) && $urandom_range(1));
+                                   kind == EX_ID_CHANGE || kind == EX_RX_RESET_DONE) &&
+                                  $urandom_range(1));
     corr_fu = '0;
     t2 = '0;
     t3 = '0;
@@ -425,7 +431,7 @@ module tb;
         (kind == EX_FU_OTHER && $urandom_range(1));
     ex.counts_resp = kind inside {EX_ONE_STEP, EX_TWO_STEP, EX_T1_LATE, EX_DUPLICATE, EX_EDGE,
                                   EX_NO_FU, EX_NO_T1, EX_RANGE, EX_SECONDS, EX_TURN_WIDE,
-                                  EX_ID_CHANGE, EX_FU_OTHER};
+                                  EX_ID_CHANGE, EX_FU_OTHER, EX_RX_RESET_DONE};
     ex.sample = int'(twice >>> 1);
 
     // Schedule
@@ -455,6 +461,13 @@ module tb;
       reset_until[port] = reset_from[port] + $urandom_range(1, 20);
       resp_due = reset_until[port] + $urandom_range(2, 200);
       fu_due = resp_due + 10;
+    end
+    // The reset comes when the last record of the response has been taken, a few cycles later
+    // while the sample may still be in the pipeline, or much later while it waits for the tick.
+    if (kind == EX_RX_RESET_DONE) begin
+      reset_armed[port] = 1;
+      reset_msg[port] = two ? PTP_PDELAY_RESP_FU : PTP_PDELAY_RESP;
+      reset_seq[port] = seq;
     end
     if (kind != EX_NO_RESP && kind != EX_LATE) schedule_rec(port, resp_due, r);
     if (kind == EX_ID_CHANGE) id_change_due[port] = cycle + $urandom_range(1, resp_due - cycle);
@@ -645,6 +658,7 @@ module tb;
   // next rising edge.
   bit run_traffic = 0;
   bit rec_taken [NUM_PORTS];
+  int resets_after_resp = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -694,6 +708,14 @@ module tb;
             void'(answers[p].pop_back());
             answer_wait[p] = 0;
           end
+          if (p < NUM_GMII && reset_armed[p] && rec_data[p].msg_type == reset_msg[p] &&
+              rec_data[p].seq_id == reset_seq[p]) begin
+            reset_armed[p] = 0;
+            reset_from[p] = cycle + ($urandom_range(1) ? $urandom_range(1, 10) :
+                                     $urandom_range(11, 2000));
+            reset_until[p] = reset_from[p] + $urandom_range(1, 20);
+            resets_after_resp++;
+          end
           rec_taken[p] = 1'b1;
         end
       end
@@ -711,6 +733,7 @@ module tb;
       active[p].node_addr = {$urandom, 16'($urandom)};
       reset_from[p] = -1;
       reset_until[p] = -1;
+      reset_armed[p] = 0;
       id_change_due[p] = -1;
       m_multi[p] = 0;
       last_resp_eof[p] = 0;
@@ -766,6 +789,8 @@ module tb;
     check(good_seen > 100, $sformatf("%0d good samples", good_seen));
     check(invalid_seen > 3, $sformatf("%0d times a link delay became invalid", invalid_seen));
     check(id_changes > 10, $sformatf("%0d clock identity changes during an exchange", id_changes));
+    check(resets_after_resp > 10, $sformatf("%0d receive resets after a complete response",
+                                            resets_after_resp));
 
     foreach (kind_seen[k]) $display("pdelay: %s %0d", k.name(), kind_seen[k]);
     $display("pdelay: %0d requests, %0d answers, %0d good samples, %0d invalidations",
