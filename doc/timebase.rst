@@ -38,7 +38,7 @@ Reset loads the values that nominal counting would have reached in each chunk. `
 Set
 ---
 
-A ``set`` pulse loads ``set_time`` into the PTP time at the next edge, clears its fraction, cancels any slew and sets ``sts.acquired``. It also drops the slew steps already on their way: the slew step register, the increment with the slew and the integer and upper fraction parts of the increment in the PTP pipeline are loaded with the plain increment at the same edge. So the time after a set counts at the rate of ``freq_adj`` alone, whatever slew was running. ``time_o.ptp`` shows ``set_time`` from that edge for two cycles, then counts on. A set whose ``set_time.ns`` is not below 10^9 is ignored. That check is registered, which is safe because ``set_time`` is written by APB accesses of its own, at least two cycles before the pulse. The residence counter is not touched.
+A ``set`` pulse loads ``set_time`` into the PTP time at the next edge with a zero fraction, cancels any slew and sets ``sts.acquired``. Because the fraction chunks run ahead of the nanoseconds, the set loads the upper chunk with the fraction of one increment and the lower chunk (with its carry) with that of two, so the first step after a set keeps its fraction and the time is exactly ``set_time`` plus the increments since. It also drops the slew steps already on their way: the slew step register, the increment with the slew and the integer and upper fraction parts of the increment in the PTP pipeline are loaded with the plain increment at the same edge. So the time after a set counts at the rate of ``freq_adj`` alone, whatever slew was running. ``time_o.ptp`` shows ``set_time`` from that edge for two cycles, then counts on. A set whose ``set_time.ns`` is not below 10^9 is ignored. That check is registered, which is safe because ``set_time`` is written by APB accesses of its own, at least two cycles before the pulse. The residence counter is not touched.
 
 Slew
 ----
@@ -75,7 +75,7 @@ Verification
 
 ``rsp_timebase_chk`` checks that the nanoseconds stay below 10^9, that the residence counter rises every cycle, that the PTP time never goes back and moves at most 6 ns a cycle between sets, that a second is entered by a wrap of exactly 10^9 ns, and that ``pps`` rises only after a second was counted.
 
-The MAC testbench in ``dv/unit/mac`` also checks the time base: zero in the first cycle after reset and 2.5 ns one edge later, the nominal rate over 1,000 cycles in both counters, the exact residence count over 1,024 cycles at ``freq_adj`` = 2^30, a set to 10 us before a second, the wrap into the next second, the ``pps`` width of 200 ns, the second sample pulse at 1,000 ns, and a slew of -1,000 ns at the largest rate, which must never go back, must take about 400 cycles and must move the time by the slew exactly.
+The MAC testbench in ``dv/unit/mac`` also checks the time base: zero in the first cycle after reset and 2.5 ns one edge later, the nominal rate over 1,000 cycles in both counters, the exact residence count over 1,024 cycles at ``freq_adj`` = 2^30, a set to 10 us before a second, the wrap into the next second, the ``pps`` width of 200 ns, the second sample pulse at 1,000 ns, and a slew of -1,000 ns at the largest rate, which must never go back, must take about 400 cycles and must move the time by the slew exactly. It then sets the time to 100 s and 1,000 ns at four values of ``freq_adj`` (0, 12,345, -124,076,833 and the largest) and compares each of the 2,000 following cycles with the set value plus the elapsed increments, computed in units of 2^-48 ns.
 
 The top-level test ``time_set_slew`` checks the sample pulse across a slewed second. With ``SAMPLE_PERIOD`` at 5 ns and ``PULSE_WIDTH`` at 1 ns, it sets the time 1,000 to 977 ns before a second in 1 ns steps and starts a slew of 300 ns at ``SLEW_RATE`` 0x1000 after each set. Every sample pulse of the following 2,000 cycles must be high for one cycle at most, because its width is below one cycle. These phases cover the case in which the first multiple is reached in the cycle after the second.
 

@@ -265,10 +265,12 @@ module rsp_timebase
       sec_ones   <= ones_below;
       ptp_ns_out <= ptp_ns;
 
+      // The fraction chunks run ahead of the nanoseconds, so a set loads them with
+      // the fraction of the first step (upper half) and of the first two (lower half).
       if (set_ok) begin
-        frac_low       <= '0;
-        frac_low_carry <= 1'b0;
-        ptp_frac       <= '0;
+        frac_low       <= {inc[FracHalfW-2:0], 1'b0};
+        frac_low_carry <= inc[FracHalfW-1];
+        ptp_frac       <= inc[FracW-1:FracHalfW];
         ptp_frac_carry <= 1'b0;
         ptp_ns         <= ctl.set_time.ns;
         ns_high_plus   <= ctl.set_time.ns[NS_W-1:NsLowW] + 1'b1;

@@ -622,6 +622,41 @@ module tb;
     check(cycles > 390 && cycles < 410, $sformatf("slew took %0d cycles", cycles));
   endtask
 
+  // Time expected j cycles after a set pulse, sampled at the falling edge: the set value
+  // for two cycles, then one increment of 2.5 ns x (1 + freq_adj x 2^-40) per cycle.
+  function automatic longint unsigned ns_after_set(input longint unsigned set_ns, input int j,
+                                                   input logic signed [31:0] freq_adj);
+    longint inc;
+    inc = (longint'(5) <<< 47) + 640 * longint'(freq_adj);
+    return (j < 2) ? set_ns : set_ns + longint'((longint'(j - 2) * inc) >>> 48);
+  endfunction
+
+  task automatic check_time_set_exact(input logic signed [31:0] freq_adj);
+    int wrong = 0;
+    longint unsigned want;
+    ctl.freq_adj = freq_adj;
+    repeat (10) @(negedge clk);
+    ctl.set = 1'b1;
+    ctl.set_time = '{sec: 48'd100, ns: 32'd1000};
+    @(negedge clk);
+    ctl.set = 1'b0;
+    for (int j = 1; j <= 2000; j++) begin
+      want = ns_after_set(1000, j, freq_adj);
+      if (time_bus.ptp.sec != 48'd100 || time_bus.ptp.ns != 32'(want)) begin
+        if (wrong < 5) begin
+          $display("FAIL set exact, freq_adj %0d, cycle %0d after the set: %0d.%09d, expected 100.%09d",
+                   freq_adj, j, time_bus.ptp.sec, time_bus.ptp.ns, want);
+        end
+        wrong++;
+      end
+      @(negedge clk);
+    end
+    check(wrong == 0, $sformatf("time after a set at freq_adj %0d off in %0d of 2000 cycles",
+                                freq_adj, wrong));
+    ctl.freq_adj = 0;
+    repeat (10) @(negedge clk);
+  endtask
+
   // SEQUENCE
   int kinds[5] = '{0, 1, 2, 3, 4};
 
@@ -893,10 +928,14 @@ module tb;
     rx_frame(0, 70, 1'b1);
     wait_drained();
 
-    // TIME BASE: RATE, SET, WRAP, PULSES, SLEW
+    // TIME BASE: RATE, SET, WRAP, PULSES, SLEW, EXACT SET
     // These move the counters away from the simulation time, so they come last.
     check_time_rate();
     check_time_set_slew();
+    check_time_set_exact(0);
+    check_time_set_exact(32'sd12345);
+    check_time_set_exact(-32'sd124_076_833);
+    check_time_set_exact(32'sh7FFF_FFFF);
 
     // EVENT COUNTS
     for (int i = 0; i < 6; i++) begin
