@@ -73,9 +73,9 @@ The widest adds are the 49-bit slew remainder and the 52-bit increment with the 
 Verification
 ------------
 
-``rsp_timebase_chk`` checks that the nanoseconds stay below 10^9, that the residence counter rises every cycle, that the PTP time never goes back and moves at most 6 ns a cycle between sets, that a second is entered by a wrap of exactly 10^9 ns, and that ``pps`` rises only after a second was counted.
+``rsp_timebase_chk`` checks that the nanoseconds stay below 10^9, that the residence counter rises every cycle, that the PTP time never goes back (the wrap of the 48-bit seconds to zero counts as forward) and moves at most 6 ns a cycle between sets, that a second is entered by a wrap of exactly 10^9 ns, and that ``pps`` rises only after a second was counted.
 
-The MAC testbench in ``dv/unit/mac`` also checks the time base: zero in the first cycle after reset and 2.5 ns one edge later, the nominal rate over 1,000 cycles in both counters, the exact residence count over 1,024 cycles at ``freq_adj`` = 2^30, a set to 10 us before a second, the wrap into the next second, the ``pps`` width of 200 ns, the second sample pulse at 1,000 ns, and a slew of -1,000 ns at the largest rate, which must never go back, must take about 400 cycles and must move the time by the slew exactly. It then sets the time to 100 s and 1,000 ns at four values of ``freq_adj`` (0, 12,345, -124,076,833 and the largest) and compares each of the 2,000 following cycles with the set value plus the elapsed increments, computed in units of 2^-48 ns.
+The MAC testbench in ``dv/unit/mac`` also checks the time base: zero in the first cycle after reset and 2.5 ns one edge later, the nominal rate over 1,000 cycles in both counters, the exact residence count over 1,024 cycles at ``freq_adj`` = 2^30, a set to 10 us before a second, the wrap into the next second, the ``pps`` width of 200 ns, the second sample pulse at 1,000 ns, and a slew of -1,000 ns at the largest rate, which must never go back, must take about 400 cycles and must move the time by the slew exactly. It then sets the time to 100 s and 1,000 ns at four values of ``freq_adj`` (0, 12,345, -124,076,833 and the largest) and compares each of the 2,000 following cycles with the set value plus the elapsed increments, computed in units of 2^-48 ns, and it sets 2^48 - 1 s and 999,999,900 ns and checks every cycle of the wrap of the seconds to zero.
 
 The top-level test ``time_set_slew`` checks the sample pulse across a slewed second. With ``SAMPLE_PERIOD`` at 5 ns and ``PULSE_WIDTH`` at 1 ns, it sets the time 1,000 to 977 ns before a second in 1 ns steps and starts a slew of 300 ns at ``SLEW_RATE`` 0x1000 after each set. Every sample pulse of the following 2,000 cycles must be high for one cycle at most, because its width is below one cycle. These phases cover the case in which the first multiple is reached in the cycle after the second.
 

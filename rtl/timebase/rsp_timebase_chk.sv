@@ -34,9 +34,15 @@ module rsp_timebase_chk
   a_res_advances :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> res > $past(res));
 
+  // The 48-bit seconds wrap to zero, which is the one step down that counts as forward.
+  logic sec_wrapped;
+
+  assign sec_wrapped = (last_sec == '1) && (ptp.sec == '0);
+
   a_ptp_never_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-    started && !set_seen |-> ptp.sec > last_sec || (ptp.sec == last_sec && ptp.ns >= last_field));
+    started && !set_seen |-> ptp.sec > last_sec || sec_wrapped ||
+      (ptp.sec == last_sec && ptp.ns >= last_field));
 
   a_second_wrap_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -657,6 +657,34 @@ module tb;
     repeat (10) @(negedge clk);
   endtask
 
+  // The 48-bit seconds wrap to zero, with every cycle exact across the wrap.
+  task automatic check_time_sec_wrap();
+    int wrong = 0;
+    bit wrapped = 1'b0;
+    longint unsigned want;
+    ptp_time_t want_time;
+    @(negedge clk);
+    ctl.set = 1'b1;
+    ctl.set_time = '{sec: '1, ns: 32'd999_999_900};
+    @(negedge clk);
+    ctl.set = 1'b0;
+    for (int j = 1; j <= 200; j++) begin
+      want = ns_after_set(999_999_900, j, 0);
+      want_time = (want >= 1_000_000_000) ? '{sec: '0, ns: 32'(want - 1_000_000_000)} :
+          '{sec: '1, ns: 32'(want)};
+      if (time_bus.ptp != want_time) begin
+        if (wrong < 5) begin
+          $display("FAIL seconds wrap, cycle %0d after the set: %0d.%09d, expected %0d.%09d", j,
+                   time_bus.ptp.sec, time_bus.ptp.ns, want_time.sec, want_time.ns);
+        end
+        wrong++;
+      end
+      if (time_bus.ptp.sec == '0) wrapped = 1'b1;
+      @(negedge clk);
+    end
+    check(wrapped && wrong == 0, $sformatf("48-bit seconds wrap, %0d cycles off", wrong));
+  endtask
+
   // SEQUENCE
   int kinds[5] = '{0, 1, 2, 3, 4};
 
@@ -928,7 +956,7 @@ module tb;
     rx_frame(0, 70, 1'b1);
     wait_drained();
 
-    // TIME BASE: RATE, SET, WRAP, PULSES, SLEW, EXACT SET
+    // TIME BASE: RATE, SET, WRAP, PULSES, SLEW, EXACT SET, SECONDS WRAP
     // These move the counters away from the simulation time, so they come last.
     check_time_rate();
     check_time_set_slew();
@@ -936,6 +964,7 @@ module tb;
     check_time_set_exact(32'sd12345);
     check_time_set_exact(-32'sd124_076_833);
     check_time_set_exact(32'sh7FFF_FFFF);
+    check_time_sec_wrap();
 
     // EVENT COUNTS
     for (int i = 0; i < 6; i++) begin
