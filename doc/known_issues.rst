@@ -16,7 +16,13 @@ None. Every layout and equivalence target is met on this tree (Synthesis, sectio
 Failing tests
 -------------
 
-None. Every test in the lists of ``make test`` passes, and ``dv/tests/known_issues.txt`` names no test.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``unit_servo`` (and ``make servo-model``, which runs the same testbench): the acquisition phase fails its check that ``freq_adj`` is within 3 % of 30 ppm after 158 Sync pairs (``freq_adj`` 38,714,624 against 32,985,348).
+     - Since a set keeps the fraction of its first step, the PTP time after the servo's step is exact instead of half a nanosecond behind, and the loop takes another path. With the testbench's gains one nanosecond of offset moves ``freq_adj`` by 10,240,000 (31 % of the target), and the offsets are whole nanoseconds, so ``freq_adj`` wanders by about 15 % from one Sync to the next, and its mean over 100 Syncs still wanders between 90 % and 114 % of the target in a run of 1,000 pairs, before the set change as after it. The single reading passed before by chance. Every ``freq_adj`` value and slew still matches the testbench's own model of the loop, and the step lands within 3 ns.
 
 Weaknesses
 ----------
