@@ -16,23 +16,13 @@ None. Every layout and equivalence target is met on this tree (Synthesis, sectio
 Failing tests
 -------------
 
-These tests of ``make test`` fail on this tree. Each reproduces a fault of the RTL against the specification and will pass once the fault is fixed.
-
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Failure
-   * - ``bmc_storm_live_gm``
-     - While worse senders add Announces on the ports of a live better master and the buckets drop part of them, the better master's entry is lost. Pair 0 leaves SLAVE, the node claims master with its own identity and ``BMC_GM`` names it, against the rule that a storm of worse senders never pushes the best one out (Best master design note, section Foreign masters).
-   * - ``pdelay_rx_reset_late``
-     - A receive reset that comes after the response of a peer delay exchange has come in leaves the exchange good. ``PD_RESP_MISSED`` does not move and the response's sample enters the filter at the next tick, where the interface specification (Peer delay, Link delay) makes an exchange missed when the port's receive domain was in reset at any time during it.
-   * - ``time_set_exact``
-     - After a ``TIME_SET`` the PTP time runs half a nanosecond behind the value written plus the time elapsed since. A set of 100.000001000 s at ``FREQ_ADJ`` 0 reads 1,002, 1,004, 1,007, 1,009 and 1,012 ns in snapshots 3 to 7 cycles after the set pulse, where 1,002, 1,005, 1,007, 1,010 and 1,012 ns are due (interface specification, Ordinary clock, and Time base design note, section Set).
-   * - ``time_seconds_wrap``
-     - When the 48-bit seconds wrap from 2^48 - 1 to 0, the bound checker of the time base fails its assertion that the PTP time never goes back (``a_ptp_never_back``), although the seconds are 48 bits, any value may be set and the wrap is legal. The time itself reads 0 s and 402 ns as due.
-   * - ``bmc_bucket_resize``
-     - A write that lowers ``BMC_BUCKET.SIZE`` below the tokens a bucket holds, while the unit runs, fails the best-master checker's assertion that no bucket holds more than its size (``a_bucket_limit``) on every port in the cycle the new size arrives, although a write to a setting applies from the next cycle.
+     - Reason
+   * - ``unit_servo`` (and ``make servo-model``, which runs the same testbench): the acquisition phase fails its check that ``freq_adj`` is within 3 % of 30 ppm after 158 Sync pairs (``freq_adj`` 38,714,624 against 32,985,348).
+     - Since a set keeps the fraction of its first step, the PTP time after the servo's step is exact instead of half a nanosecond behind, and the loop takes another path. With the testbench's gains one nanosecond of offset moves ``freq_adj`` by 10,240,000 (31 % of the target), and the offsets are whole nanoseconds, so ``freq_adj`` wanders by about 15 % from one Sync to the next, and its mean over 100 Syncs still wanders between 90 % and 114 % of the target in a run of 1,000 pairs, before the set change as after it. The single reading passed before by chance. Every ``freq_adj`` value and slew still matches the testbench's own model of the loop, and the step lands within 3 ns.
 
 Weaknesses
 ----------
