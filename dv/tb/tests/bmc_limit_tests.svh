@@ -219,6 +219,7 @@ task automatic test_bmc_bucket_resize();
   localparam int NewSize = 1;
   localparam int SlowTicks = 200;
   rsp_model_pkg::rsp_model_gm sender[Senders];
+  rsp_model_pkg::rsp_model_gm newcomer[Burst];
   rsp_model_pkg::model_gen_t gen = bmc_gen_settings(0, 8'd128);
   rsp_gmii_phy phy = rsp_tb_env::phy(0, 0);
   bit running;
@@ -271,10 +272,20 @@ task automatic test_bmc_bucket_resize();
   bmc_read(0, REG_BMC_RATE_DROPS, drops[1]);
 
   // BURST ON PORT 0
+  // A sender in the table or one that would lead it passes without a token, so
+  // the best sender is heard first and every Announce of the burst comes from
+  // a new, worse sender.
+  for (int i = 0; i < Burst; i++)
+    newcomer[i] = new(CLOCK_BACKUP_MAC + 48'((16 + i) << 8), CLOCK_EPOCH_NS, 8'(200 + i));
   from = phy.delivered.size();
-  for (int i = 0; i < Burst; i++) begin
+  begin
     rsp_model_pkg::rsp_model_frame frame = sender[0].announce($realtime);
     frame.insert_hsr_tag(4'h0, sender[0].hsr_seq++);
+    ring_phy_send(0, 0, frame, 12);
+  end
+  for (int i = 0; i < Burst; i++) begin
+    rsp_model_pkg::rsp_model_frame frame = newcomer[i].announce($realtime);
+    frame.insert_hsr_tag(4'h0, newcomer[i].hsr_seq++);
     ring_phy_send(0, 0, frame, 12);
   end
   phy.wait_idle(50us);
@@ -286,8 +297,8 @@ task automatic test_bmc_bucket_resize();
     last_at = phy.delivered[i].sfd_time;
     count++;
   end
-  rsp_tb_env::check(count == Burst, $sformatf("%0d of %0d Announces of the burst went in", count,
-                                              Burst));
+  rsp_tb_env::check(count == Burst + 1, $sformatf("%0d of %0d Announces of the burst went in",
+                                                  count, Burst + 1));
   rsp_tb_env::check(last_at - first_at < SlowTicks * BMC_FAST_TICK / 2,
                     "the burst took longer than half a refill");
   high = Burst - NewSize;
