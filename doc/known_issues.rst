@@ -16,13 +16,7 @@ None. Every layout and equivalence target is met on this tree (Synthesis, sectio
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``unit_servo`` (and ``make servo-model``, which runs the same testbench): the acquisition phase fails its check that ``freq_adj`` is within 3 % of 30 ppm after 158 Sync pairs (``freq_adj`` 38,714,624 against 32,985,348).
-     - Since a set keeps the fraction of its first step, the PTP time after the servo's step is exact instead of half a nanosecond behind, and the loop takes another path. With the testbench's gains one nanosecond of offset moves ``freq_adj`` by 10,240,000 (31 % of the target), and the offsets are whole nanoseconds, so ``freq_adj`` wanders by about 15 % from one Sync to the next, and its mean over 100 Syncs still wanders between 90 % and 114 % of the target in a run of 1,000 pairs, before the set change as after it. The single reading passed before by chance. Every ``freq_adj`` value and slew still matches the testbench's own model of the loop, and the step lands within 3 ns.
+None. Every test in the lists of ``make test`` passes, and ``dv/tests/known_issues.txt`` names no test.
 
 Weaknesses
 ----------
@@ -120,4 +114,5 @@ Weaknesses
      - It holds data path values. The one field read at header time from it (the sequence number of cut-through copies) now comes from the frame's own header. No checker flags an unknown value entering the queue.
    * - The 10 Gb/s reconfiguration seeds keep the RedBox interlinks about 9 % busy.
      - The ring paces the traffic that reaches them.
-
+   * - A single reading of ``freq_adj`` (``SERVO_FREQ``) is not the rate. Each nanosecond of offset moves it by *KI* x 2^``KI_SHIFT`` units, which with the unit testbench's gains (*KI* = 40,000, ``KI_SHIFT`` = 8, a Sync every 5 us) is 10,240,000, or 31 % of the testbench's rate offset of 30 ppm, so ``freq_adj`` wanders by about 15 % from one Sync to the next. In runs of 3,000 pairs at 27 to 33 ppm the single readings lay between 46 % and 169 % of the rate, the mean over 100 Syncs between 83 % and 120 % (90 % to 114 % in a run of 1,000 pairs at 30 ppm), and the mean over 2,000 Syncs within 2.7 %.
+     - The offsets are whole nanoseconds of the receive timestamp and the integrator takes each of them. The phase term slews whole nanoseconds too, so it can carry a small rate error that the integrator never sees (up to 8 ns of net slew in 2,000 Syncs, 4 ps per interval, in those runs). The residence counter runs at the mean of ``freq_adj``, and software that needs the rate should average ``SERVO_FREQ`` over many Syncs. With the reset gains one nanosecond moves ``freq_adj`` by 110 units (0.1 ppb).

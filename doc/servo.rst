@@ -96,7 +96,11 @@ The last rule catches a frame whose SFD came before the set and whose record com
 Verification
 ------------
 
-The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. A directed phase after the loop sends both copies of the first Sync after a reset, in either order, in the same cycle and up to twelve cycles apart, and a second copy received in the same cycle as the first but handed to the servo after the step. Each case must step exactly once, land within 3 ns, issue no slew from the other copy and then lock as the model predicts. Three more directed phases follow:
+The unit testbench in ``dv/unit/servo`` runs ``rsp_servo`` with ``rsp_timebase`` and their checkers against a grandmaster model whose rate differs from the core clock. It builds every record from the model's time, computes each offset from the record fields as given above, and predicts every slew, ``freq_adj`` value, pair, large offset and step with its own copy of the rules, checked once per Sync interval. The phases are acquisition with a 30 ppm rate offset (the step must land within 3 ns, the loop must hold the time within 2 ns and find the rate within 3 %), 20 ns Gaussian noise on both copies, a partner after the window, a Follow_Up on the other port, two-step pairs, another grandmaster and an interlink sample, a lost Follow_Up, a 60 us offset and its recovery, path delays of 150 us whose corrections fill the upper half of the correction sum, and a rate change to -20 ppm without a step. The testbench runs the loop with *KP* = 256, *KI* = 40,000 and ``KI_SHIFT`` = 8 at a Sync every 5.005 us. Its integrator gain per Sync interval (0.047 per ns of offset) is that of the reset *KI* of 110 at about 0.47 s between Syncs, so the loop behaves as with the reset gains and locks within the 158 Syncs of the acquisition phase.
+
+The rate found is the rate of the residence counter against the grandmaster over the 2,000 Syncs after the lock, which is the mean of ``freq_adj`` over that time. A single reading of ``freq_adj`` is no measure of it, because each nanosecond of offset moves ``freq_adj`` by 10,240,000 (31 % of the rate) with these gains, and the offsets are whole nanoseconds. Over the window the residence counter gains on the grandmaster the change of phase less the net slew. The phase is held within 2 ns at both ends, and 4 ns over the 10 ms of the window is 1.3 % of the rate, so the net slew, which is the part of the rate left to the phase term, decides the check, and 3 % stays its tolerance. The run finds 29.90 ppm with a net slew of 2 ns. A servo with its integrator gain zeroed leaves the whole rate to the phase term (0 ppm, 301 ns of net slew) and fails the check, although it still holds the time within 2 ns.
+
+A directed phase after the loop sends both copies of the first Sync after a reset, in either order, in the same cycle and up to twelve cycles apart, and a second copy received in the same cycle as the first but handed to the servo after the step. Each case must step exactly once, land within 3 ns, issue no slew from the other copy and then lock as the model predicts. Three more directed phases follow:
 
 - Own identity: with ``ANY_GM`` set, one-step and two-step Syncs of the node's own identity must give no sample, no slew, no pending Sync and no change of ``freq_adj``. Then a new identity is committed between a two-step Sync of the grandmaster and its Follow_Up, and the sample must be used as the model predicts.
 - Bad origin: after a reset, a one-step Sync and a Follow_Up with origin nanoseconds of 10^9 or more must count two refusals, step nothing and leave the pending slot empty, and the next good Sync must step within 3 ns.
@@ -119,7 +123,7 @@ Fixed point and its floating-point model
    * - ``freq_adj`` after *n* updates
      - *n* x 2^``KI_SHIFT`` units of 2^-40 (one rounding of the rate step per update)
 
-The run compares 495 offsets in 496 Sync intervals (one of them, with only Syncs of the node's own identity, has none). The worst slew difference is 0.500 ns and the worst ``freq_adj`` difference 220 units per update against the bound of 256 (``make servo-model``, with ``KI_SHIFT`` = 8).
+The run compares 2,495 offsets in 2,496 Sync intervals (one of them, with only Syncs of the node's own identity, has none). The worst slew difference is 0.499 ns and the worst ``freq_adj`` difference 220 units per update against the bound of 256 (``make servo-model``, with ``KI_SHIFT`` = 8).
 
 Timing
 ------

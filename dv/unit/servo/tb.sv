@@ -19,6 +19,7 @@ module tb;
   localparam logic [63:0] OwnClockId = 64'h0011_22FF_FE00_0001;  // this node
   localparam logic [63:0] NewClockId = 64'h0011_22FF_FE00_0002;  // committed later
   localparam int FirstGaps[6] = '{0, 1, 3, 6, 8, 12};  // cycles between the first copies
+  localparam int RateSyncs = 2000;  // Syncs over which the rate found is measured
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -64,7 +65,7 @@ module tb;
       .evt       (evt)
   );
 
-  rsp_unit_watchdog #(.CYCLES(6_000_000)) u_watchdog (.clk(clk));
+  rsp_unit_watchdog #(.CYCLES(8_000_000)) u_watchdog (.clk(clk));
 
   // RECORD DRIVERS
   logic     [NUM_GMII-1:0] drv_valid;
@@ -361,10 +362,18 @@ module tb;
     repeat (5) @(negedge clk);
   endtask
 
-  // Acquisition, step and lock with a rate offset, both copies, no noise.
+  // Acquisition, step and lock with a rate offset, both copies, no noise, then the rate found
+  // over RateSyncs intervals.
   task automatic test_lock();
     real error;
     int seq;
+    res_t res_start;
+    real gm_start;
+    real res_advance;
+    real gm_advance;
+    real found;
+    real phase_start;
+    longint net_slew;
     set_drift(30.0e-6);
     send_sync(0, 1, 0.0, 0, GmIdentity, 1);
     repeat (40) @(negedge clk);
@@ -382,8 +391,37 @@ module tb;
     end
     error = local_minus_gm();
     check(error > -2.0 && error < 2.0, $sformatf("locked within 2 ns, off by %0.2f ns", error));
-    check(real'(freq) > 30.0e-6 * 2.0 ** 40 * 0.97 && real'(freq) < 30.0e-6 * 2.0 ** 40 * 1.03,
-          $sformatf("rate found: freq_adj %0d for 30 ppm", freq));
+
+    // The rate found is the mean of freq_adj, which the residence counter shows exactly, since
+    // it runs at freq_adj and is never slewed. A single reading of freq_adj does not show it:
+    // offsets are whole nanoseconds, and 1 ns moves freq_adj by Ki x 2^KiShift (31 % of 30 ppm
+    // here), so it steps by about 15 % from one Sync to the next.
+    // Over the window the residence counter gains on the grandmaster the change of phase less
+    // the net slew. The net slew is the rate left to the phase term, and the phase is held
+    // within 2 ns at both ends. 3 % of 30 ppm over 2,000 intervals of 5.005 us is 9 ns, so the
+    // phase moves the measure by at most 1.3 % of the rate, and 3 % stays the tolerance.
+    res_start = time_bus.res;
+    gm_start = gm_now();
+    phase_start = error;
+    net_slew = 0;
+    for (seq = 160; seq < 160 + RateSyncs; seq++) begin
+      send_pair(seq, 0.0, 0.0);
+      settle_interval(PairGap + 2);
+      foreach (got_slews[index]) net_slew += got_slews[index];
+      compare_outputs($sformatf("rate window seq %0d", seq));
+    end
+    res_advance = real'(time_bus.res - res_start) / 65536.0;
+    gm_advance = gm_now() - gm_start;
+    found = (1.0 + drift) * res_advance / gm_advance - 1.0;
+    error = local_minus_gm();
+    $display("MEASURE servo rate %0.4f ppm over %0d Syncs for %0.4f ppm, net slew %0d ns, %s",
+             found * 1.0e6, RateSyncs, drift * 1.0e6, net_slew,
+             $sformatf("phase %0.2f to %0.2f ns", phase_start, error));
+    check(error > -2.0 && error < 2.0, $sformatf("still locked within 2 ns, off by %0.2f ns",
+                                                 error));
+    check(found > drift * 0.97 && found < drift * 1.03, $sformatf(
+          "rate found: %0.3f ppm over %0d Syncs for %0.3f ppm, freq_adj %0d at the end",
+          found * 1.0e6, RateSyncs, drift * 1.0e6, freq));
     check(got_steps == 1, "never stepped again");
   endtask
 
