@@ -16,7 +16,15 @@ None. Every layout and equivalence target is met on this tree (Synthesis, sectio
 Failing tests
 -------------
 
-None. Every test in the lists of ``make test`` passes, and ``dv/tests/known_issues.txt`` names no test.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``lsdu_cut_through`` (seed 1)
+     - A tagged frame on port 0 whose LSDU size is 1 to 20 off, with a good FCS, leaves port 1 by cut-through with a regenerated good FCS, in HSR node mode (29 of 29 copies), HSR-SAN RedBox mode (26 of 26) and on ports 1 to 3 in QuadBox mode (26 of 26 each). The interface specification (*Frame formats*, HSR tag, and *GMII ports*, Receive) has such a frame errored in every respect, and a cut-through copy of an errored frame that has started must leave with the complement of its correct FCS. ``ERRORED`` counts every such frame, nothing of it reaches the host or the interlink, and without cut-through it is sent nowhere, as the specification asks.
+
+``dv/tests/known_issues.txt`` names every test above.
 
 Weaknesses
 ----------

@@ -400,6 +400,10 @@ The tests with four nodes need ``tb_top`` elaborated with ``NUM_NODES=4``. Both 
      - 1
      - A copy whose sequence number took a bit error (it now names the next frame) and a copy with a corrupt destination. The good copies pass, and the real frame with the hit number is deferred until its own good end and then sent.
      - DR5
+   * - ``lsdu_cut_through``
+     - 1
+     - 48 tagged frames of 60 to 460 bytes (half with VLAN, group, other unicast or for the node) enter port 0 in each of four phases: HSR node mode with and without cut-through, HSR-SAN RedBox mode and QuadBox mode. Two in three have an LSDU size 1 to 20 too large or too small and a good FCS. With cut-through on, each such frame that has a ring destination must leave every ring port it goes to once, with its bytes and the complement of its correct FCS. None leaves without cut-through, none reaches the host or port 4, ``ERRORED`` of port 0 counts each, and ``TX_ERRORED`` of each egress port counts its complemented copies. The good copy of each bad frame then enters port 1 and must reach every destination once. Everything else against the model.
+     - HSR tag, GMII receive
    * - ``ring_seq_wrap``
      - 1
      - Another node's sequence numbers pass from 0xFFFF to 0 with copies on both ports of both pairs, while host frames alternate between the pairs.

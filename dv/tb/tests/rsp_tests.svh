@@ -42,6 +42,7 @@
 `include "tests/xg_ptp_tests.svh"
 `include "tests/xg_link_tests.svh"
 `include "tests/xgmii_traffic_tests.svh"
+`include "tests/lsdu_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -187,6 +188,7 @@ function automatic bit select_test(string name);
     "redbox_smoke_xg": rsp_tb_env::budget = 400_000;
     "redbox_san_ring_xg": rsp_tb_env::budget = 400_000;
     "redbox_prp_pair_xg": rsp_tb_env::budget = 400_000;
+    "lsdu_cut_through": rsp_tb_env::budget = 800_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -344,6 +346,7 @@ task automatic run_test(string name);
       redbox_on_xgmii = 1'b1;
       test_redbox_prp_pair();
     end
+    "lsdu_cut_through": test_lsdu_cut_through();
     default: ;
   endcase
 endtask
