@@ -23,6 +23,10 @@ Failing tests
      - Reason
    * - ``lsdu_cut_through`` (seed 1)
      - A tagged frame on port 0 whose LSDU size is 1 to 20 off, with a good FCS, leaves port 1 by cut-through with a regenerated good FCS, in HSR node mode (29 of 29 copies), HSR-SAN RedBox mode (26 of 26) and on ports 1 to 3 in QuadBox mode (26 of 26 each). The interface specification (*Frame formats*, HSR tag, and *GMII ports*, Receive) has such a frame errored in every respect, and a cut-through copy of an errored frame that has started must leave with the complement of its correct FCS. ``ERRORED`` counts every such frame, nothing of it reaches the host or the interlink, and without cut-through it is sent nowhere, as the specification asks.
+   * - ``tx_reset_sync`` (seed 1)
+     - After eight of ten transmit resets of port 1 in a burst of Syncs, the first Sync that arrives after the reset leaves 9.6 to 24.5 µs after its SFD came in, and port 1 stands idle for 5.5 to 20.0 µs of that, against a bound of 3,728.5 ns. After one reset port 1 sends a 36-byte runt (32 bytes of a Sync and the complemented FCS) 672 ns after the release, which ``TX_FRAMES`` counts, and ``TX_UNDERRUN`` moves by one. Seeds 4 and 5 give a 28-byte runt (24 bytes and the complemented FCS). The interface specification (*Clocks and resets*, Port transmit reset) sends the first frame started after the reset whole and takes frames again at most 13 transmit and 13 core cycles after the reset ends, and *Frame formats*, Padding, has every frame leave at least 60 bytes long without FCS.
+   * - ``tx_reset_sync_xg`` (seed 1)
+     - The same on the XGMII of port 4: after six of ten ``xgmii_tx_rst_n`` pulses the port stands idle for 4.5 to 20.2 µs before the first Sync after the reset leaves, against a bound of about 4.3 µs, and after one reset port 4 sends a 20-byte runt 422 ns after the release, which ``TX_FRAMES`` counts, and ``TX_UNDERRUN`` moves by one. The interface specification (*XGMII port*, Speed) has a frame for port 4 never underrun.
 
 ``dv/tests/known_issues.txt`` names every test above.
 

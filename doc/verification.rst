@@ -205,6 +205,9 @@ These tests need one switch. Each runs in 2 to 5 s in the simulator.
    * - ``reset_tx_count``
      - Sixteen trials, each with a transmit reset of port 1 at a random point up to 3 µs into a stream of host frames for port 1 alone, 12 frames of 60 to 160 bytes (so that the transmit FIFO holds whole frames) or 6 frames of up to 1,500 bytes. Whole frames leave in host order with the lost ones left out, at most one is cut, and every frame counts exactly once in ``TX_FRAMES`` or ``TX_RESET_DROP``. ``TX_FRAMES`` equals the frames sent whole, less any whose FCS ended within 100 ns before the reset.
      - Port transmit reset
+   * - ``tx_reset_sync``
+     - Twelve bursts of at least six one-step Syncs (68 and 72 bytes with FCS, a third with VLAN) from port 0, cut through to port 1, each with three host frames of 60 to 300 bytes for port 1 alone. In the ten bursts between the first and the last, ``gmii_tx_rst_n[1]`` is held low for 4 to 400 transmit cycles, mostly while port 1 sends a frame, and Syncs go on until two have arrived after the reset. Every frame on port 1 is whole with a good FCS and at least 64 bytes long, or is the frame a reset cut on the wire. The first Sync into port 0 after each reset may leave port 1 idle for at most 3,728.5 ns between its SFD in and its SFD out: the 1 µs ring latency target, the 136.5 ns resume after the reset and the 2,592 ns it takes to drop one 300-byte frame that reached the port during the reset. Time the port spends sending other frames meanwhile does not count. The model checks every frame and the correctionField of every Sync, with copies queued in a burst before its reset ended left optional. ``TX_FRAMES`` counts the whole frames (those that ended within 100 ns before a reset may count in either), ``TX_FRAMES`` plus ``TX_RESET_DROP`` equals the frames the model queued for port 1, at least one frame was cut, and no underrun or drop counter moves.
+     - Port transmit reset, Padding
    * - ``host_backpressure``
      - ``m_axis_tready`` high 20 % of the cycles and ``s_axis`` paced at random, with 40 frames to the host and 40 host frames of 14 to 1,518 bytes to ports 1 and 3. While the host is stalled completely, tagged frames are still forwarded from port 0 to port 1. Every frame arrives in order with a correct status beat, short host frames are padded, and ``m_axis`` keeps to the AXI4-Stream rules.
      - Host stream port, DR2
@@ -944,6 +947,10 @@ These tests run port 4 on the XGMII at 10 Gb/s. Expected frames come from the fo
      - 1
      - A transmit reset while port 4 sends a frame, with a register read in the first cycle after it, then a long one. Every lane is idle while the reset is sampled low, a frame is cut, ``TX_FRAMES`` counts the whole frames seen and with ``TX_RESET_DROP`` accounts for every frame handed over, and the last frame leaves whole.
      - XGMII transmit reset
+   * - ``tx_reset_sync_xg``
+     - 1
+     - ``tx_reset_sync`` with port 4 on the XGMII as the egress port. Pair 0 is an HSR-SAN RedBox, so the Syncs go to port 1 by cut-through and to port 4 whole with a timed start, the host frames go to port 4 alone, and ``xgmii_tx_rst_n`` is held low for 4 to 400 XGMII transmit cycles. The first Sync after each reset may leave port 4 idle for at most its own receive time, 1 µs, the 2.4 µs read-ahead wait of the Speed section, the 102.4 ns timed start and the time to drop one 300-byte frame at 10 Gb/s. Port 1 must send every Sync.
+     - XGMII transmit reset, Speed
    * - ``xg_attach``
      - 1
      - A change of ``ATTACH`` is refused with ``pslverr`` while port 4 is in service and while a commit of port 4 waits for an epoch round, and a write of the value held completes. Out of service it is accepted while ring traffic crosses pair 1, which arrives unchanged. On XGMII the GMII MAC of port 4 takes and sends nothing. Back on GMII the XGMII MAC takes nothing, drives idle while it receives a local fault, and the XG counters stay at zero.
@@ -1082,7 +1089,7 @@ The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 67 single-switch tests of the test list and every unit testbench. Thirteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set`` and ``servo_regs``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 67 single-switch tests of the test list and every unit testbench. Sixteen single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set``, ``servo_regs``, ``lsdu_cut_through``, ``tx_reset_sync`` and ``tx_reset_sync_xg``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
 Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 

@@ -43,6 +43,7 @@
 `include "tests/xg_link_tests.svh"
 `include "tests/xgmii_traffic_tests.svh"
 `include "tests/lsdu_tests.svh"
+`include "tests/reset_sync_tests.svh"
 
 // Cycle budget of each test on the core clock of node 0; returns 0 for an unknown name
 function automatic bit select_test(string name);
@@ -189,6 +190,8 @@ function automatic bit select_test(string name);
     "redbox_san_ring_xg": rsp_tb_env::budget = 400_000;
     "redbox_prp_pair_xg": rsp_tb_env::budget = 400_000;
     "lsdu_cut_through": rsp_tb_env::budget = 800_000;
+    "tx_reset_sync": rsp_tb_env::budget = 800_000;
+    "tx_reset_sync_xg": rsp_tb_env::budget = 800_000;
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -347,6 +350,8 @@ task automatic run_test(string name);
       test_redbox_prp_pair();
     end
     "lsdu_cut_through": test_lsdu_cut_through();
+    "tx_reset_sync": test_tx_reset_sync();
+    "tx_reset_sync_xg": test_tx_reset_sync_xg();
     default: ;
   endcase
 endtask
