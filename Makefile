@@ -18,7 +18,7 @@ export SIM_RUN SIM_SEED BUILD NPROC VERILATOR_FLAGS
 
 .PHONY: ci ci-long lint lint-verilator lint-slang regs regs-check hash hash-check test test-full test-unit test-top test-only \
 	test-unit-verilator test-verilator coverage cover-points elab servo-model mutants mutants-draw mutants-relocate model formal synth latency \
-	tc-accuracy oc-accuracy failover reconfig synth-units pnr pnr-top equiv equiv-top netlist-test netlist-reset signoff clean
+	tc-accuracy oc-accuracy failover reconfig synth-units top-netlist pnr pnr-top equiv equiv-top netlist-test netlist-reset signoff clean
 
 # CI
 ci: lint elab
@@ -173,60 +173,119 @@ reconfig:
 	python3 dv/run_tests.py --measure reconfig --timeout 10800
 
 # SYNTHESIS (outside CI)
+# Each netlist is stored with the digest of the sources it was made from, and a target
+# that reads a netlist refuses one whose digest is not that of the tree.
+RTL_SOURCES = $(shell grep -hv -e '^\s*$$' -e '^\s*\#' -e '^\s*//' $(TOP_F) rtl/rsp_macros.f)
+UNIT_LIST = syn/units.txt
+SYNTH_SOURCES = $(TOP_F) rtl/rsp_macros.f $(RTL_SOURCES) syn/rsp_top.sdc syn/rsp_unit.sdc $(UNIT_LIST) \
+	$(wildcard tools/synth.*)
+LAYOUT_SOURCES = $(SYNTH_SOURCES) $(wildcard syn/*.mk syn/*.tcl tools/pnr.sh tools/layout_*.tcl)
+digest = cat $(1) | sha256sum | cut -d' ' -f1
+SYNTH_DIR = $(BUILD)/synth
+
 synth:
-	bash tools/synth.sh
+	rm -rf $(SYNTH_DIR)/rsp_top_net.v $(SYNTH_DIR)/stages $(SYNTH_DIR)/sources.sha256
+	@digest=$$($(call digest,$(SYNTH_SOURCES))); \
+	$(SYNTH_RUN) && echo $$digest > $(SYNTH_DIR)/sources.sha256
 
 # LAYOUT AND SIGN-OFF (outside CI)
 # Every unit that rsp_top instantiates is laid out and checked alone, as listed with its
 # parameters in syn/units.txt. UNITS picks some of them. The flow runs on NUM_CORES cores.
 NUM_CORES ?= 4
-UNIT_LIST = syn/units.txt
 UNITS ?= $(shell cut -d' ' -f1 $(UNIT_LIST))
 LAYOUT_TOP ?= rsp_top
-LAYOUT_NETLIST ?= $(BUILD)/synth/rsp_top_net.v
+LAYOUT_NETLIST ?= $(SYNTH_DIR)/rsp_top_net.v
 ROUTED_NETLIST = $(BUILD)/pnr/$(LAYOUT_TOP)/results/asap7/$(LAYOUT_TOP)/base/6_final.v
 export NUM_CORES
 
-unit_parameters = $(wordlist 2,99,$(shell grep -E '^$(1)( |$$)' $(UNIT_LIST)))
-
-$(LAYOUT_NETLIST):
-	bash tools/synth.sh
+# Synthesis's netlist of the whole top, made again when its sources have changed
+top-netlist:
+	@if [[ "$$(cat $(dir $(LAYOUT_NETLIST))sources.sha256 2>/dev/null)" != "$$($(call digest,$(SYNTH_SOURCES)))" ]]; then \
+	  [[ "$(LAYOUT_NETLIST)" == "$(SYNTH_DIR)/rsp_top_net.v" ]] \
+	    || { echo "$(LAYOUT_NETLIST) was not made from the sources of this tree"; exit 1; }; \
+	  $(MAKE) --no-print-directory synth; \
+	fi
 
 synth-units:
 	$(foreach unit,$(UNITS),$(SYNTH_RUN) $(unit) $(call unit_parameters,$(unit));)
 
-# A unit that fails is reported and the others still run. The recipe fails at the end.
+unit_parameters = $(wordlist 2,99,$(shell grep -E '^$(1)( |$$)' $(UNIT_LIST)))
+
+# Each unit is synthesized and laid out afresh in emptied folders, so that no netlist or
+# report of an earlier run can be checked. A unit that fails at any step is reported with
+# the tail of its log and the others still run. The recipe fails at the end.
 pnr:
-	failed=""; \
+	@failed=""; \
 	for unit in $(UNITS); do \
-	  netlist=$(BUILD)/synth/$$unit/$${unit}_net.v; \
-	  [[ -f $$netlist ]] || $(SYNTH_RUN) $$unit $$(grep -E "^$$unit( |$$)" $(UNIT_LIST) | cut -s -d' ' -f2-); \
-	  LAYOUT_TOP=$$unit LAYOUT_NETLIST=$$netlist $(PNR_RUN) > /dev/null || true; \
-	  python3 syn/check_layout.py $(BUILD)/pnr/$$unit --design $$unit | tee $(BUILD)/pnr/$$unit/check.txt \
+	  synth=$(SYNTH_DIR)/$$unit; \
+	  work=$(BUILD)/pnr/$$unit; \
+	  rm -rf $$synth $$work; \
+	  mkdir -p $$work; \
+	  digest=$$($(call digest,$(LAYOUT_SOURCES))); \
+	  if ! $(SYNTH_RUN) $$unit $$(grep -E "^$$unit( |$$)" $(UNIT_LIST) | cut -s -d' ' -f2-) \
+	      > $$work/synth_run.log 2>&1; then \
+	    tail -n 20 $$work/synth_run.log; \
+	    echo "FAIL $$unit: synthesis failed"; \
+	    failed="$$failed $$unit"; \
+	    continue; \
+	  fi; \
+	  if ! LAYOUT_TOP=$$unit LAYOUT_NETLIST=$$synth/$${unit}_net.v $(PNR_RUN) > $$work/pnr_run.log 2>&1; then \
+	    tail -n 30 $$work/pnr_run.log; \
+	    echo "FAIL $$unit: layout flow failed"; \
+	    failed="$$failed $$unit"; \
+	    continue; \
+	  fi; \
+	  echo $$digest > $$work/sources.sha256; \
+	  python3 syn/check_layout.py $$work --design $$unit | tee $$work/check.txt \
 	    || failed="$$failed $$unit"; \
 	done; \
 	[[ -z "$$failed" ]] || { echo "layout failed:$$failed"; exit 1; }
 
-pnr-top: $(LAYOUT_NETLIST)
-	LAYOUT_TOP=$(LAYOUT_TOP) LAYOUT_NETLIST=$(LAYOUT_NETLIST) $(PNR_RUN)
+pnr-top: top-netlist
+	rm -rf $(BUILD)/pnr/$(LAYOUT_TOP)
+	mkdir -p $(BUILD)/pnr/$(LAYOUT_TOP)
+	@digest=$$($(call digest,$(LAYOUT_SOURCES))); \
+	LAYOUT_TOP=$(LAYOUT_TOP) LAYOUT_NETLIST=$(LAYOUT_NETLIST) $(PNR_RUN) \
+	  && echo $$digest > $(BUILD)/pnr/$(LAYOUT_TOP)/sources.sha256
 	python3 syn/check_layout.py $(BUILD)/pnr/$(LAYOUT_TOP) --design $(LAYOUT_TOP) \
 		| tee $(BUILD)/pnr/$(LAYOUT_TOP)/check.txt
 
-# Each routed unit against its RTL. Only a proof passes.
+# Each routed unit against its RTL. Only a proof passes, and only on the layout of the
+# sources of this tree.
 equiv:
-	failed=""; \
+	@failed=""; \
+	digest=$$($(call digest,$(LAYOUT_SOURCES))); \
 	for unit in $(UNITS); do \
-	  $(EQUIV_RUN) $(BUILD)/pnr/$$unit/results/asap7/$$unit/base/6_final.v routed $$unit \
-	    $$(grep -E "^$$unit( |$$)" $(UNIT_LIST) | cut -s -d' ' -f2-) > /dev/null 2>&1 \
-	    && echo "PASS $$unit" || { echo "FAIL $$unit"; failed="$$failed $$unit"; }; \
+	  log=$(BUILD)/equiv/$$unit/routed_run.log; \
+	  mkdir -p $(BUILD)/equiv/$$unit; \
+	  if [[ "$$(cat $(BUILD)/pnr/$$unit/sources.sha256 2>/dev/null)" != "$$digest" ]]; then \
+	    echo "FAIL $$unit: no finished layout of the sources of this tree, run make pnr"; \
+	    failed="$$failed $$unit"; \
+	  elif $(EQUIV_RUN) $(BUILD)/pnr/$$unit/results/asap7/$$unit/base/6_final.v routed $$unit \
+	      $$(grep -E "^$$unit( |$$)" $(UNIT_LIST) | cut -s -d' ' -f2-) > $$log 2>&1; then \
+	    echo "PASS $$unit"; \
+	  else \
+	    tail -n 10 $$log; \
+	    echo "FAIL $$unit"; \
+	    failed="$$failed $$unit"; \
+	  fi; \
 	done; \
 	[[ -z "$$failed" ]] || { echo "equivalence failed:$$failed"; exit 1; }
 
 # Synthesis's netlist of the whole top is checked alone with EQUIV_NETLIST=$(BUILD)/synth/rsp_top_net.v EQUIV_NAME=synth.
 EQUIV_NETLIST ?= $(ROUTED_NETLIST)
 EQUIV_NAME ?= routed
+ifeq ($(EQUIV_NETLIST),$(ROUTED_NETLIST))
+EQUIV_RECORD = $(BUILD)/pnr/$(LAYOUT_TOP)/sources.sha256
+EQUIV_SOURCES = $(LAYOUT_SOURCES)
+else
+EQUIV_RECORD = $(dir $(EQUIV_NETLIST))sources.sha256
+EQUIV_SOURCES = $(SYNTH_SOURCES)
+endif
 
 equiv-top:
+	@[[ "$$(cat $(EQUIV_RECORD) 2>/dev/null)" == "$$($(call digest,$(EQUIV_SOURCES)))" ]] \
+		|| { echo "$(EQUIV_NETLIST) was not made from the sources of this tree"; exit 1; }
 	$(EQUIV_RUN) $(EQUIV_NETLIST) $(EQUIV_NAME)
 
 # NETLIST SIMULATION (outside CI)
@@ -242,7 +301,7 @@ NETLIST_SOURCES = $(RTL_PACKAGES) $(CELL_MODELS) $(MACRO_MODELS) $(LAYOUT_NETLIS
 
 # The cover-point collectors and the generator time check bind to signals inside the
 # design that a flat netlist no longer has.
-netlist-test: $(LAYOUT_NETLIST)
+netlist-test: top-netlist
 	mkdir -p $(BUILD)/netlist
 	grep -v -e 'rsp_cov_' -e 'rsp_gen_time_check' $(TB_F) > $(BUILD)/netlist/tb.f
 	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) -f $(BUILD)/netlist/tb.f --top tb_top -GNUM_NODES=$(NETLIST_NODES) +test=$(NETLIST_TEST) \
@@ -251,7 +310,7 @@ netlist-test: $(LAYOUT_NETLIST)
 	grep -q "TEST $(NETLIST_TEST) PASSED" $(BUILD)/netlist/$(NETLIST_TEST).log
 	! grep -q "TEST $(NETLIST_TEST) FAILED" $(BUILD)/netlist/$(NETLIST_TEST).log
 
-netlist-reset: $(LAYOUT_NETLIST)
+netlist-reset: top-netlist
 	mkdir -p $(BUILD)/netlist
 	$(NETLIST_SIM_RUN) $(NETLIST_SOURCES) syn/tests/rsp_netlist_reset_tb.sv \
 		--top rsp_netlist_reset_tb | tee $(BUILD)/netlist/reset.log
