@@ -29,31 +29,36 @@ foreach port_clock [lsearch -all -inline -regexp $unit_clocks {^x?gmii_}] {
   # As above, in the other direction.
   set_false_path -hold -from [get_clocks $port_clock] -to [get_clocks clk]
 }
+# The 10 Gb/s MAC's transmit side synchronizes the link-fault state of its receive side.
+if {"xgmii_rx_clk" in $unit_clocks && "xgmii_tx_clk" in $unit_clocks} {
+  set_max_delay $crossing_limit -ignore_clock_latency -from [get_clocks xgmii_rx_clk] -to [get_clocks xgmii_tx_clk]
+  set_false_path -hold -from [get_clocks xgmii_rx_clk] -to [get_clocks xgmii_tx_clk]
+}
 
 # GMII PORTS
-# The MAC's GMII pins are pins of the chip and keep the delays of the top.
-set gmii_inputs [get_ports -quiet {gmii_rxd* gmii_rx_dv gmii_rx_er gmii_rx_rst_n}]
+# The MAC's GMII and XGMII pins are pins of the chip and keep the delays of the top.
+set gmii_inputs [get_ports -quiet {gmii_rxd* gmii_rx_dv gmii_rx_er}]
 if {[llength $gmii_inputs] > 0} {
-  set_input_delay -clock gmii_rx_clk -max 3000 $gmii_inputs
-  set_input_delay -clock gmii_rx_clk -min 500 $gmii_inputs
+  set_input_delay -clock gmii_rx_clk -max 6000 $gmii_inputs
+  set_input_delay -clock gmii_rx_clk -min 0 $gmii_inputs
 }
 set gmii_outputs [get_ports -quiet {gmii_txd* gmii_tx_en gmii_tx_er}]
 if {[llength $gmii_outputs] > 0} {
   set_output_delay -clock gmii_tx_clk -max 3000 $gmii_outputs
   set_output_delay -clock gmii_tx_clk -min -500 $gmii_outputs
 }
-set tx_reset [get_ports -quiet gmii_tx_rst_n]
-if {[llength $tx_reset] > 0} {
-  set_input_delay -clock gmii_tx_clk -max 3000 $tx_reset
-  set_input_delay -clock gmii_tx_clk -min 500 $tx_reset
+foreach {reset clock} {gmii_rx_rst_n gmii_rx_clk gmii_tx_rst_n gmii_tx_clk} {
+  if {[llength [get_ports -quiet $reset]] > 0} {
+    set_input_delay -clock $clock -max 3000 [get_ports $reset]
+    set_input_delay -clock $clock -min 0 [get_ports $reset]
+  }
 }
 
 # XGMII PORTS
-# Same share of the period as the GMII pins.
 set xgmii_inputs [get_ports -quiet {xgmii_rxd* xgmii_rxc* xgmii_rx_rst_n}]
 if {[llength $xgmii_inputs] > 0} {
   set_input_delay -clock xgmii_rx_clk -max 2400 $xgmii_inputs
-  set_input_delay -clock xgmii_rx_clk -min 400 $xgmii_inputs
+  set_input_delay -clock xgmii_rx_clk -min 0 $xgmii_inputs
 }
 set xgmii_outputs [get_ports -quiet {xgmii_txd* xgmii_txc*}]
 if {[llength $xgmii_outputs] > 0} {
@@ -63,7 +68,7 @@ if {[llength $xgmii_outputs] > 0} {
 set xgmii_tx_reset [get_ports -quiet xgmii_tx_rst_n]
 if {[llength $xgmii_tx_reset] > 0} {
   set_input_delay -clock xgmii_tx_clk -max 2400 $xgmii_tx_reset
-  set_input_delay -clock xgmii_tx_clk -min 400 $xgmii_tx_reset
+  set_input_delay -clock xgmii_tx_clk -min 0 $xgmii_tx_reset
 }
 
 # CORE PORTS
