@@ -116,10 +116,14 @@ Constraints
      - ``clk``
      - 1,000
      - -100
-   * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er``, ``gmii_rx_rst_n``
+   * - ``gmii_rxd``, ``gmii_rx_dv``, ``gmii_rx_er``
+     - ``gmii_rx_clk_p``
+     - 6,000
+     - 0
+   * - ``gmii_rx_rst_n``
      - ``gmii_rx_clk_p``
      - 3,000
-     - 500
+     - 0
    * - ``gmii_txd``, ``gmii_tx_en``, ``gmii_tx_er``
      - ``gmii_tx_clk_p``
      - 3,000
@@ -127,11 +131,11 @@ Constraints
    * - ``gmii_tx_rst_n``
      - ``gmii_tx_clk_p``
      - 3,000
-     - 500
+     - 0
    * - ``xgmii_rxd``, ``xgmii_rxc``, ``xgmii_rx_rst_n``
      - ``xgmii_rx_clk``
      - 2,400
-     - 400
+     - 0
    * - ``xgmii_txd``, ``xgmii_txc``
      - ``xgmii_tx_clk``
      - 2,400
@@ -139,10 +143,29 @@ Constraints
    * - ``xgmii_tx_rst_n``
      - ``xgmii_tx_clk``
      - 2,400
-     - 400
+     - 0
 
-The XGMII pins are given the same share of their 6,400 ps period as the GMII pins
-of their 8,000 ps.
+GMII guarantees 2.0 ns of setup and no hold at the receiver's pins (IEEE 802.3
+clause 35), so receive data may change at the clock edge. The receive inputs
+therefore have a maximum delay of 6,000 ps and a minimum of 0 ps, and the hold
+repair of layout adds the delay that their registers need. The same clause asks
+the driver for 2.5 ns of setup and 0.5 ns of hold. The transmit outputs ask for
+that hold, which layout meets with up to about 460 ps of delay after their
+registers, and they keep 500 ps more setup than the clause for the board.
+
+Port 4 has the 64-bit single-rate XGMII at 156.25 MHz. IEEE 802.3 times only the
+pins of the 32-bit double-rate XGMII (clause 46), so the single-rate pins face
+logic of the same clock with no timing from the standard. The inputs get no hold
+credit, the outputs ask for 400 ps of hold, and the other side is given 2,400 ps
+of the 6,400 ps period at every pin.
+
+The integrator releases every reset from a register of its own clock (Interface,
+section Clocks and resets), so the reset inputs get no hold credit either.
+
+The core ports face logic on the same chip, and neither APB nor AXI-Stream gives
+pin timing. Their delays are a budget. The other side is given 1,000 ps of the
+period at every port, its registers hold the core inputs for 100 ps after the
+clock, and the core holds its outputs for 100 ps.
 
 The GMII byte buses are packed ``[port][bit]`` in the RTL and become one vector per
 signal in the netlist (``gmii_rxd[47:0]``), so the constraints name their bits by flat
@@ -153,20 +176,22 @@ Every clock has 50 ps of setup uncertainty and 20 ps of hold uncertainty. A hold
 check compares two edges of the same clock cycle, so period jitter does not enter
 it, and the 20 ps only cover the margin on clock-tree skew.
 
-The minimum output delay of the GMII transmit outputs asks for 500 ps of hold at the
-PHY, which is margin beyond the 0 ns hold of the GMII specification. These outputs
-leave registers directly, so layout has to add up to about 460 ps of delay on them.
-The XGMII transmit outputs ask for 400 ps of hold in the same way.
-
 The fifteen clocks have no phase relation. Data crosses between a port domain and
-the core only through the gray-coded FIFO and the level and toggle synchronizers,
-and no logic joins two port clocks. Every path between the core clock and a port
-clock, in either direction, has a maximum delay of 2,000 ps without clock latency,
-which is under one period of either clock, so the bits of a gray-coded pointer and
-the input of a synchronizer settle within one period of the receiving clock. The
-same paths have no hold check, because the first synchronizer stage samples them
-at an arbitrary phase. These four commands per port clock are the only exceptions
-of the SDC.
+the core only through the gray-coded FIFO and the level and toggle synchronizers.
+Every path between the core clock and a port clock, in either direction, has a
+maximum delay of 2,000 ps without clock latency, which is under one period of
+either clock, so the bits of a gray-coded pointer and the input of a synchronizer
+settle within one period of the receiving clock. The same paths have no hold check,
+because the first synchronizer stage samples them at an arbitrary phase.
+
+One path joins two port clocks. The 10 Gb/s MAC synchronizes the link-fault state
+of its receive side into its transmit clock (``u_sync_tx_state``), and the path from
+``xgmii_rx_clk`` to ``xgmii_tx_clk`` has the same maximum delay and no hold check.
+Without it the two clocks, created unrelated with equal periods, timed this path
+over a full period with a hold check. The timer finds no path in the other
+direction and none between the GMII receive and transmit clocks of the MAC, and
+the port clocks of the top reach no other unit. These four commands per port clock
+and the two of the link-fault state are the only exceptions of the SDC.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
@@ -326,9 +351,14 @@ specification's, on a violation found by the router's DRC check of the routed
 layout or an unrouted net, and on a missing report or report section. The tools
 that run each step are listed in the tools folder.
 
-``make pnr`` synthesizes a unit only when its netlist is missing from the build
-folder. After a change of the RTL, ``make synth-units`` must therefore run first for
-the units concerned, or the old netlist is laid out again.
+``make pnr`` synthesizes every unit again and lays it out in emptied folders, so it
+never checks a netlist or report of an earlier run. A unit whose synthesis or flow
+fails is reported with the tail of its log and named in the final failure line.
+Every layout is stored with a digest of the RTL, constraints and scripts it was made
+from, and ``make equiv`` refuses a unit whose digest is not that of the tree.
+``make pnr-top`` empties its folder in the same way and synthesizes the whole top
+again when its sources have changed. ``make equiv-top``, ``make netlist-test`` and
+``make netlist-reset`` refuse a netlist made from other sources.
 
 .. list-table::
    :header-rows: 1
