@@ -142,3 +142,68 @@ The plan for the XGMII attachment of port 4, with its wider buffer rows and one 
      - major
      - While fault or idle is sent, frames that reach the transmitter are drained whole at line rate, counted, and each still raises its transmit events.
      - ``xg_fault`` (local and remote faults, short and long, starting in mid-frame and between frames, with Syncs, Pdelay exchanges and host frames queued for port 4, every correctionField and link delay within its bound afterwards), the drain and fault checks of ``unit_xmac``
+
+Faults found in release 1.1
+---------------------------
+
+Release 1.1 was read again against the interface specification by working concrete cases through its RTL and constraints, with errors and resets in mid-operation. Each row below was shown by a failing run or by a cycle-level case before it was mended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR18
+     - An HSR-tagged frame with a good FCS whose LSDU size is wrong is errored for the node, but its cut-through copy leaves with a regenerated good FCS, so a truncated frame circulates until its originator removes it. QuadBox copies into the other ring do the same.
+     - major
+     - The classifier holds the eof word until the LSDU compare is done and sets ``err`` on it, so the buffer, the transparent clock and the transmitter see the frame as errored. The classifier's checker asserts that the eof ``err`` of every frame matches its end record.
+     - ``lsdu_cut_through`` (HSR node with and without cut-through, HSR-SAN RedBox, QuadBox), ``unit_classifier``
+   * - DR19
+     - A live better grandmaster announces on a pair while a storm of worse senders of changing identity fills the port's token bucket. The better master's own Announces are dropped with the rest, its entry ages out and the pair leaves SLAVE.
+     - major
+     - An Announce of a sender already in the port's table, or one that would rank above every entry of the port, passes without a token. Only new senders that would not lead spend tokens or are dropped.
+     - ``bmc_storm_live_gm``, the storm cases of ``unit_bmc`` and its checker's assertions on the rule
+   * - DR20
+     - A transmit reset drops a Sync that the rewriter has counted as owing an event. The next Sync is paired with the lost event, the MAC runs dry on the held correctionField words and sends a runt, and the port stalls for the 8,192-cycle event timeout.
+     - major
+     - The rewriter takes the egress port's transmit reset (on both attachments of port 4), clears its owed events, and releases a frame that the reset dropped without an event.
+     - ``tx_reset_sync``, ``tx_reset_sync_xg``, the transmit reset phase of ``unit_tc``
+   * - DR21
+     - A receive reset in mid-frame resets the FIFO's gray write pointer at once. If the core sees the new pointer one cycle before the reset flag, it pops an entry of the previous lap, and the frame ends good with a stale tail.
+     - critical
+     - A side in reset keeps its pointer. Once the other side is known to be flushing, the pointer is cleared one bit per clock, and the flags are acknowledged only with the pointer at zero, so a pointer never changes in more than one bit per clock and never before the flush is seen. All four port FIFOs use the one wrapper.
+     - ``unit_afifo`` (a synchronizer model that delays each bit by up to one cycle at random, resets of either side alone at random points, and the MAC receive core behind the FIFO), the FIFO checker
+   * - DR22
+     - A receive reset after a peer delay response has come in, but before the tick that ends the exchange, leaves the exchange good, and its sample enters the filter.
+     - minor
+     - The state after the sample is computed also turns lost on a receive reset, and a result of a lost exchange is dropped.
+     - ``pdelay_rx_reset_late``, the late receive reset case of ``unit_pdelay``
+   * - DR23
+     - After a ``TIME_SET`` (and after the servo's step, which uses the same path) the PTP time runs half a nanosecond behind the value written plus the time elapsed.
+     - minor
+     - The set loads the fraction chunks with the first increment's fraction, since they run one step ahead of the nanoseconds.
+     - ``time_set_exact``, the time set phase of ``unit_mac``
+   * - DR24
+     - A ``TIME_SET`` just below the 48-bit seconds wrap stops the simulation on the time base checker's rule that time never goes back.
+     - minor
+     - The checker accepts the one step from all ones to zero.
+     - ``time_seconds_wrap``, the wrap phase of ``unit_mac``
+   * - DR25
+     - Lowering ``BMC_BUCKET.SIZE`` below the tokens held trips the bucket limit assertion, and an Announce in the cycle of the change leaves a bucket above the new size.
+     - minor
+     - The clamp to the size comes first in the token update, and the assertion checks the size one cycle after it is stable.
+     - ``bmc_bucket_resize``, the resize case of ``unit_bmc``
+   * - DR26
+     - The GMII receive inputs were timed with 500 ps of hold credit that the interface does not give, and the XGMII link-fault crossing between the two XGMII clocks was timed as a synchronous path.
+     - major
+     - The receive inputs have a minimum input delay of 0 and a maximum of 6,000 ps, the XGMII and reset inputs lose their hold credit too, and the crossing has the maximum delay and hold exception of the other crossings.
+     - ``make pnr`` (``rsp_mac``, ``rsp_xmac``) and ``make pnr-top``
+   * - DR27
+     - ``make pnr`` ignored a failed flow and laid out a unit's old netlist after an RTL change, so a failed or stale run passed on earlier reports.
+     - major
+     - Each unit is synthesized and laid out in emptied folders, a failure fails the unit, and every netlist carries the digest of its sources, which the equivalence and netlist targets check.
+     - ``make pnr`` with a unit that does not exist (fails), the layout runs of the Synthesis note
