@@ -21,7 +21,7 @@ Each port keeps two entries. An Announce whose ``src_port_id`` matches an entry 
 Rate limit
 ----------
 
-Each port has a token bucket of at most ``BMC_BUCKET_SIZE`` tokens, refilled by one every ``BMC_BUCKET_TICKS``. A bucket that holds more than a new, smaller size is cut to it in the next cycle, whatever Announce arrives then. The limit applies only to new senders that would not lead the port's table:
+Each port has a token bucket of at most ``BMC_BUCKET_SIZE`` tokens. A bucket gains one token every ``BMC_BUCKET_TICKS`` ticks, and a token that finds it full is lost. ``BMC_BUCKET_TICKS`` 0 gives a token every tick, as 1 does. At the reset values (ticks of 100 µs and 2,500 ticks per token) a bucket gains four tokens a second. The buckets are filled to their size while ``ENABLE`` is clear, and a write to ``BMC_BUCKET`` adds no tokens. A bucket that holds more than a new, smaller size is cut to it in the next cycle, whatever Announce arrives then. The limit applies only to new senders that would not lead the port's table:
 
 - An Announce whose sender holds one of the port's entries passes without a token, even when its dataset has become worse.
 - An Announce that ranks above every entry of the port passes without a token. This is always the case on an empty table.
@@ -95,6 +95,7 @@ The model takes each record only when the unit did not drop it, and it counts as
 - a better master first heard during that storm, which must be followed within two intervals, and its priority then lowered below the first master, whose entry must follow at once,
 - two relays of the first master's dataset with a lower and a higher sender identity,
 - a bucket of no tokens, where the first sender fills the empty table, a better newcomer is taken and every Announce of a worse newcomer is dropped,
-- a bucket size lowered from 8 to 1 in the cycle that an Announce of a new sender arrives, after which no bucket may hold more than one token.
+- a bucket size lowered from 8 to 1 in the cycle that an Announce of a new sender arrives, after which no bucket may hold more than one token,
+- the refill rate, with an Announce of a new sender on port 0 in every cycle behind two better entries. Once the bucket is empty, consecutive Announces taken must lie exactly ``BMC_BUCKET_TICKS`` ticks apart (one tick for 0), over 4 to 20 tokens at each of eight settings. These cover ticks of 1 to 100 cycles and the reset tick of 40,000 cycles, and ``BMC_BUCKET_TICKS`` 0, 1, 4, 7, 20 and the reset value 2,500.
 
-A monitor checks that no port changes state twice within the holdoff. ``rsp_bmc_chk`` checks the same limit, that no bucket holds more than its size from the cycle after the size settled, that an Announce from a sender in the table or ranking above every entry is never dropped, that any other Announce is taken only with a token, that slaves are in service, and that a node is never grandmaster and slave at once.
+A monitor checks that no port changes state twice within the holdoff. ``rsp_bmc_chk`` checks the same limit, that no bucket holds more than its size from the cycle after the size settled, that two refills lie ``BMC_BUCKET_TICKS`` ticks apart while that setting holds, that an Announce from a sender in the table or ranking above every entry is never dropped, that any other Announce is taken only with a token, that slaves are in service, and that a node is never grandmaster and slave at once.

@@ -1447,7 +1447,7 @@ Best-master registers
      - TICKS
      - RW
      - 0x9C4
-     - ticks per token
+     - ticks per token (0 acts as 1)
    * - 0x02C
      - BMC_STATE
      - 17:0

@@ -48,15 +48,17 @@ module rsp_bmc
   logic        refill;
   logic  [7:0] tokens       [NUM_GMII];
 
+  // The count starts at 1 after each refill, so a refill comes every TICKS ticks and TICKS 0
+  // refills at every tick, as TICKS 1 does.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refill_count <= '0;
+      refill_count <= tick_t'(1);
       refill       <= 1'b0;
     end else begin
       refill <= 1'b0;
       if (tick) begin
         if (refill_count >= cfg.bucket_ticks) begin
-          refill_count <= '0;
+          refill_count <= tick_t'(1);
           refill       <= 1'b1;
         end else begin
           refill_count <= refill_count + 1'b1;

@@ -8,7 +8,9 @@ module rsp_bmc_chk
     input logic       [  NUM_GMII-1:0] ports,
     input logic       [BMC_TICK_W-1:0] holdoff_ticks,
     input logic       [           7:0] bucket_size,
+    input logic       [BMC_TICK_W-1:0] bucket_ticks,
     input logic                        tick,
+    input logic                        refill,
     input logic       [  NUM_GMII-1:0] changed,
     input logic       [  NUM_GMII-1:0] slave_ports,
     input logic                        grandmaster,
@@ -51,6 +53,30 @@ module rsp_bmc_chk
     ) |-> tokens[port] <= bucket_size);
   end
 
+  // REFILL PERIOD
+  // Ticks since the last refill, counted only while TICKS has not changed since then. With
+  // BMC_TICK 0 a tick can come in the cycle of the refill, and it opens the next period.
+  logic [BMC_TICK_W-1:0] ticks_before;
+  logic [  BMC_TICK_W:0] refill_ticks;
+  logic                  refill_seen;
+
+  always_ff @(posedge clk) begin
+    ticks_before <= bucket_ticks;
+    if (!rst_n || (bucket_ticks != ticks_before)) begin
+      refill_ticks <= '0;
+      refill_seen  <= 1'b0;
+    end else if (refill) begin
+      refill_ticks <= (BMC_TICK_W + 1)'(tick);
+      refill_seen  <= 1'b1;
+    end else if (tick && !refill_ticks[BMC_TICK_W]) begin
+      refill_ticks <= refill_ticks + 1'b1;
+    end
+  end
+
+  a_refill_period :
+  assert property (@(posedge clk) disable iff (!rst_n) (refill && refill_seen && (bucket_ticks
+      == ticks_before)) |-> (refill_ticks == ((bucket_ticks == '0) ? 1 : {1'b0, bucket_ticks})));
+
   // RATE LIMIT
   for (genvar port = 0; port < NUM_GMII; port++) begin : g_limit
     logic known;
@@ -89,7 +115,9 @@ bind rsp_bmc rsp_bmc_chk u_bmc_chk (
     .ports        (cfg.ports),
     .holdoff_ticks(cfg.holdoff_ticks),
     .bucket_size  (cfg.bucket_size),
+    .bucket_ticks (cfg.bucket_ticks),
     .tick         (tick),
+    .refill       (refill),
     .changed      (changed),
     .slave_ports  (slave_ports),
     .grandmaster  (grandmaster),

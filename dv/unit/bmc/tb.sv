@@ -118,12 +118,16 @@ module tb;
   end
 
   // The model takes a record once the unit's event shows whether the rate limit dropped it.
+  bit modelled = 1;
+
   bit     sent_valid[NUM_GMII];
   longint sent_tick [NUM_GMII];
 
   always @(negedge clk) begin
     for (int port = 0; port < NUM_GMII; port++) begin
-      if (sent_valid[port]) model_result(port, drv_rec[port], sent_tick[port], evt.rate_drop[port]);
+      if (sent_valid[port] && modelled) begin
+        model_result(port, drv_rec[port], sent_tick[port], evt.rate_drop[port]);
+      end
       sent_valid[port] = 1'b0;
       if (port_queue[port].size() != 0) begin
         drv_rec[port] = port_queue[port].pop_front();
@@ -133,6 +137,33 @@ module tb;
       end else begin
         drv_valid[port] = 1'b0;
       end
+    end
+  end
+
+  // NEW-SENDER FEED
+  // While feeding is set, port 0 gets an Announce of a sender never heard before in every cycle.
+  bit feeding = 0;
+  int fed = 0;
+
+  function automatic ptp_rec_t rate_announce(logic [63:0] id, int priority1);
+    ptp_rec_t rec;
+    rec = '0;
+    rec.msg_type = PTP_ANNOUNCE;
+    rec.src_port_id = {id, 16'd1};
+    rec.announce.priority1 = 8'(priority1);
+    rec.announce.clock_class = 8'd6;
+    rec.announce.clock_accuracy = 8'h21;
+    rec.announce.clock_variance = 16'h4E5D;
+    rec.announce.priority2 = 8'd128;
+    rec.announce.gm_identity = id;
+    rec.announce.steps_removed = 16'd1;
+    return rec;
+  endfunction
+
+  always @(negedge clk) begin
+    while (feeding && port_queue[0].size() < 2) begin
+      port_queue[0].push_back(rate_announce({32'hDDDD_DDFF, 32'(fed)}, 200));
+      fed++;
     end
   end
 
@@ -353,6 +384,32 @@ module tb;
     source[index].churn = 0;
   endfunction
 
+  task automatic measure_refill(int tick_cycles, int ticks, int intervals);
+    longint period;
+    longint first;
+    longint last;
+    int off;
+    period = longint'(ticks == 0 ? 1 : ticks) * tick_cycles;
+    cfg.tick = BMC_TICK_W'(tick_cycles - 1);
+    cfg.bucket_ticks = BMC_TICK_W'(ticks);
+    feeding = 1;
+    @(posedge clk iff evt.rate_drop[0]);
+    repeat (2) @(posedge clk iff evt.taken[0]);
+    first = cycle;
+    last  = cycle;
+    off   = 0;
+    repeat (intervals) begin
+      @(posedge clk iff evt.taken[0]);
+      if (cycle - last != period) off++;
+      last = cycle;
+    end
+    feeding = 0;
+    check(off == 0 && last - first == intervals * period, $sformatf(
+          "BMC_TICK %0d, TICKS %0d: %0d tokens in %0d cycles, %0d gaps other than %0d cycles",
+          tick_cycles - 1, ticks, intervals, last - first, off, period));
+    wait (port_queue[0].size() == 0);
+  endtask
+
   // TESTS
   initial begin
     cfg = '0;
@@ -548,6 +605,28 @@ module tb;
       end
       check(over == 0, $sformatf("a bucket held more than its new size %0d times", over));
     end
+
+    // Refill rate. Two better entries that never time out sit in port 0's table, so each
+    // Announce of the feed needs a token. Once the bucket is empty every refill is taken in the
+    // cycle after it, and two takes must lie exactly max(TICKS, 1) ticks of BMC_TICK + 1 cycles
+    // apart. The reset values of BMC_TICK and TICKS are measured one at a time. The model keeps
+    // time in the testbench's own ticks, so it is left out here.
+    for (int index = 0; index < MaxSources; index++) source[index].active = 0;
+    wait (port_queue[0].size() == 0);
+    modelled = 0;
+    cfg.timeout_ticks = '1;
+    restart(4, 1);
+    port_queue[0].push_back(rate_announce(64'h1212_12FF_FE12_1212, 20));
+    port_queue[0].push_back(rate_announce(64'h1313_13FF_FE13_1313, 10));
+    repeat (4) @(negedge clk);
+    measure_refill(100, 1, 20);
+    measure_refill(100, 4, 20);
+    measure_refill(100, 7, 10);
+    measure_refill(20, 20, 10);
+    measure_refill(4, 0, 20);
+    measure_refill(2, 1, 20);
+    measure_refill(1, 2500, 8);
+    measure_refill(40_000, 1, 4);
 
     check(holdoff_kept, "no port changed state twice within the holdoff");
     $display("%0d passed, %0d failed", passed, failed);
