@@ -300,3 +300,113 @@ task automatic test_bmc_bucket_resize();
       "after BMC_BUCKET fell to %0d token, %0d of a burst of %0d Announces were dropped, %0d to %0d expected",
       NewSize, drops[2] - drops[1], Burst, low, high));
 endtask
+
+// BMC_BUCKET_RATE
+// Port 0 gets a steady stream of Announces back to back, each from a sender never heard before,
+// behind two better senders that sit in its table and never time out, so every Announce of the
+// stream needs a token. The bucket starts full and the stream outruns the refill, so no refill
+// meets a full bucket. The unit must then drop exactly the stream less the bucket size less the
+// refills between the first and the last Announce. The refills are counted from BMC_BUCKET's rule
+// of one token every max(TICKS, 1) ticks of BMC_TICK + 1 cycles, and the phase of the first
+// refill leaves one token of slack. This runs at 1 us ticks with TICKS 1, 4 and 0, at 100 ns
+// ticks with TICKS 20, and at ticks of one cycle with the reset value of TICKS.
+task automatic test_bmc_bucket_rate();
+  localparam int Size = 8;
+  localparam int Phases = 5;
+  localparam int TickCycles[Phases] = '{400, 400, 40, 400, 1};
+  localparam int Ticks[Phases] = '{1, 4, 20, 0, 'h9C4};
+  localparam int Count = 400;
+  localparam realtime Margin = 10ns;
+  real cycle_ns = 2.5 / (1.0 + rsp_tb_env::node(0).clk_ppm * 1.0e-6);
+  rsp_model_pkg::model_gen_t gen = bmc_gen_settings(0, 8'd128);
+  rsp_model_pkg::rsp_model_gm resident[2];
+  rsp_gmii_phy phy = rsp_tb_env::phy(0, 0);
+
+  ring_start(1);
+  resident[0] = new(CLOCK_GM_MAC, CLOCK_EPOCH_NS, 8'd20);
+  resident[1] = new(CLOCK_BACKUP_MAC, CLOCK_EPOCH_NS, 8'd10);
+  bmc_configure(0, 6'h3F, gen);
+
+  for (int phase = 0; phase < Phases; phase++) begin
+    bit [31:0] drops[3];
+    bit [31:0] taken[2];
+    realtime first_at;
+    realtime last_at;
+    realtime widest = 0;
+    realtime period;
+    int from;
+    int sent = 0;
+    int refills_low;
+    int refills_high;
+    int low;
+    int high;
+    int dropped;
+
+    // RESTART UNDER THE PHASE'S SETTINGS
+    // The change to DISABLED starts a port's holdoff, so the unit is enabled again a holdoff
+    // later. It then stays LISTENING, and the node sends no Announce of its own.
+    bmc_write(0, REG_BMC_CTRL, 32'h0);
+    bmc_write(0, REG_BMC_TICK, TickCycles[phase] - 1);
+    bmc_write(0, REG_BMC_TIMEOUT, 32'hFFFF);
+    bmc_write(0, REG_BMC_BUCKET, 32'(Size) | (32'(Ticks[phase]) << 16));
+    #(1ns * cycle_ns * TickCycles[phase] * (BMC_HOLDOFF_TICKS + 2));
+    bmc_write(0, REG_BMC_CTRL, BMC_ENABLE | (32'h3F << BMC_PORTS_LSB));
+    bmc_read(0, REG_BMC_RATE_DROPS, drops[0]);
+    bmc_read(0, REG_BMC_TAKEN, taken[0]);
+
+    // TWO RESIDENTS, EACH LEADING THE TABLE WHEN IT ARRIVES
+    for (int k = 0; k < 2; k++) begin
+      rsp_model_pkg::rsp_model_frame frame = resident[k].announce($realtime);
+      frame.insert_hsr_tag(4'h0, resident[k].hsr_seq++);
+      ring_phy_send(0, 0, frame, 12);
+      phy.wait_idle(20us);
+      #2us;
+    end
+    bmc_read(0, REG_BMC_TAKEN, taken[1]);
+    bmc_read(0, REG_BMC_RATE_DROPS, drops[1]);
+    rsp_tb_env::check(taken[1] - taken[0] == 2 && drops[1] == drops[0], $sformatf(
+                      "phase %0d: %0d of the 2 residents' Announces taken, %0d dropped", phase,
+                      taken[1] - taken[0], drops[1] - drops[0]));
+
+    // STREAM OF NEW SENDERS
+    from = phy.delivered.size();
+    for (int i = 0; i < Count; i++) begin
+      rsp_model_pkg::rsp_model_gm sender = new(
+          48'h0015_4E10_0000 + 48'(phase << 16) + 48'(i), CLOCK_EPOCH_NS, 8'd200);
+      rsp_model_pkg::rsp_model_frame frame = sender.announce($realtime);
+      frame.insert_hsr_tag(4'h0, sender.hsr_seq++);
+      ring_phy_send(0, 0, frame, 12);
+    end
+    phy.wait_idle(2ms);
+    #5us;
+    bmc_read(0, REG_BMC_RATE_DROPS, drops[2]);
+
+    for (int i = from; i < phy.delivered.size(); i++) begin
+      realtime at = phy.delivered[i].sfd_time;
+      if (sent > 0 && at - last_at > widest) widest = at - last_at;
+      if (sent == 0) first_at = at;
+      last_at = at;
+      sent++;
+    end
+
+    // EXPECTED DROPS FROM THE RULE
+    period = 1ns * cycle_ns * TickCycles[phase] * (Ticks[phase] == 0 ? 1 : Ticks[phase]);
+    refills_low = int'($floor((last_at - first_at - Margin) / period));
+    refills_high = int'($floor((last_at - first_at + Margin) / period)) + 1;
+    low = Count - Size - refills_high;
+    high = Count - Size - refills_low;
+    dropped = int'(drops[2] - drops[1]);
+    $display(
+        "MEASURE bmc_bucket_rate BMC_TICK %0d TICKS %0d: %0d Announces in %0.3f us, a token every %0.3f us, %0d dropped, %0d to %0d expected",
+        TickCycles[phase] - 1, Ticks[phase], sent, (last_at - first_at) / 1us, period / 1us,
+        dropped, low, high);
+    rsp_tb_env::check(sent == Count, $sformatf("phase %0d: %0d of %0d Announces went in", phase,
+                                               sent, Count));
+    rsp_tb_env::check(widest < period - Margin && low >= 1, $sformatf(
+                      "phase %0d: a stream with gaps up to %0.3f us does not empty a bucket refilled every %0.3f us",
+                      phase, widest / 1us, period / 1us));
+    rsp_tb_env::check(dropped >= low && dropped <= high, $sformatf(
+                      "BMC_TICK %0d, TICKS %0d: %0d of %0d Announces of new senders dropped, %0d to %0d expected",
+                      TickCycles[phase] - 1, Ticks[phase], dropped, Count, low, high));
+  end
+endtask
