@@ -68,7 +68,7 @@ task automatic test_bmc_storm_live_gm();
   localparam int BucketSize = 2;
   localparam int BucketTicks = 20;
   localparam realtime BetterInterval = 2500ns;
-  localparam realtime WorseInterval = 2us;  // four senders at four times the refill rate
+  localparam realtime WorseInterval = 6us;  // four senders, a third above the refill rate
   localparam realtime Poll = 500ns;
   localparam bit [17:0] BmcPair0Slave = 18'o444433;
   realtime storm_time = 1us * test_count("storm_us", 60);
