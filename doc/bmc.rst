@@ -59,7 +59,7 @@ Port states
    * - port not in ``BMC_PORTS``
      - DISABLED
 
-After reset every port is DISABLED. When ``ENABLE`` is set, the ports in ``BMC_PORTS`` stay DISABLED until the next sweep applies its decision, and are LISTENING from then until the first decision after ``BMC_TIMEOUT_TICKS``. The tick counter and the sweep count run from core reset and are not restarted by ``ENABLE``. With ``BMC_TICK`` and ``BMC_SWEEP`` unchanged since reset, sweep m applies its decision m x (``BMC_SWEEP`` + 1) x (``BMC_TICK`` + 1) + 39 core cycles after core reset ends, so the ports leave DISABLED at most (``BMC_SWEEP`` + 1) x (``BMC_TICK`` + 1) core cycles after the enable, 10 ms with the reset values. A port changes state at most once every ``BMC_HOLDOFF_TICKS``, except that it becomes DISABLED at once. A decision that a port may not follow yet waits until it may, and the latest decision is then taken. So during an Announce storm no port changes state more than once per holdoff.
+After reset every port is DISABLED. When ``ENABLE`` is set, the ports in ``BMC_PORTS`` stay DISABLED until the next sweep applies its decision, and are LISTENING from then until the first decision after ``BMC_TIMEOUT_TICKS``. The tick counter and the sweep count run from core reset and are not restarted by ``ENABLE``. With ``BMC_TICK`` and ``BMC_SWEEP`` unchanged since reset, sweep m applies its decision m x (``BMC_SWEEP`` + 1) x (``BMC_TICK`` + 1) + 39 core cycles after core reset ends, so the ports leave DISABLED at most (``BMC_SWEEP`` + 1) x (``BMC_TICK`` + 1) core cycles after the enable, 10 ms with the reset values. A port changes state at most once every ``BMC_HOLDOFF_TICKS`` while it stays in service. It becomes DISABLED at once when it leaves service, and it leaves DISABLED at the next sweep when it is put back, however recent its last change. A decision that a port may not follow yet waits until it may, and the latest decision is then taken. So during an Announce storm no port changes state more than once per holdoff.
 
 The unit gives the servo its slave ports and grandmaster, and the generator the flag that this node is grandmaster (every port in ``BMC_PORTS`` is MASTER).
 

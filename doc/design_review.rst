@@ -207,3 +207,13 @@ Release 1.1 was read again against the interface specification by working concre
      - major
      - Each unit is synthesized and laid out in emptied folders, a failure fails the unit, and every netlist carries the digest of its sources, which the equivalence and netlist targets check.
      - ``make pnr`` with a unit that does not exist (fails), the layout runs of the Synthesis note
+   * - DR28
+     - ``BMC_CTRL.ENABLE`` cleared and set again within a holdoff. The ports leave DISABLED at the next sweep, which the port state rules did not allow for, and the checker's holdoff assertion fails.
+     - minor
+     - The rule now lets a port put back in service leave DISABLED at the next sweep whatever its last change, and the checker limits only changes within one spell of service.
+     - ``bmc_reenable``
+   * - DR29
+     - The token bucket gains one token every ``TICKS`` + 1 ticks, not every ``TICKS``.
+     - minor
+     - The refill count starts at one, and ``TICKS`` 0 acts as 1. The checker asserts the refill period.
+     - ``bmc_bucket_rate``, the refill case of ``unit_bmc``

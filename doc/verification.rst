@@ -628,7 +628,7 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - Backup-master Announce storm (corner case of the requirements)
    * - ``bmc_storm_live_gm``
      - 1
-     - The unit runs on all six ports in ticks of 100 ns, with a receipt timeout of 6 µs, a holdoff of 2 µs and buckets of 2 tokens refilled every 2 µs. A better master (priority1 5) sends an Announce every 2.5 µs on both ports of pair 0, which must become SLAVE with no Announce dropped. For 60 µs four worse senders (priority1 50 to 149, a new identity from a pool of 32 on every Announce) add one Announce every 8 µs each on the same ports while the better master goes on. At every read of ``BMC_STATE`` (every 500 ns) pair 0 must be SLAVE, the other ports PASSIVE, and ``BMC_GM`` must name the better master. ``BMC_RATE_DROPS`` must move, ``BMC_TAKEN`` must grow by at least the better master's Announces, and with the better master alone again nothing more may be dropped.
+     - The unit runs on all six ports in ticks of 100 ns, with a receipt timeout of 6 µs, a holdoff of 2 µs and buckets of 2 tokens refilled every 2 µs. A better master (priority1 5) sends an Announce every 2.5 µs on both ports of pair 0, which must become SLAVE with no Announce dropped. For 60 µs four worse senders (priority1 50 to 149, a new identity from a pool of 32 on every Announce) add one Announce every 6 µs each on the same ports, a third above the refill rate, while the better master goes on. At every read of ``BMC_STATE`` (every 500 ns) pair 0 must be SLAVE, the other ports PASSIVE, and ``BMC_GM`` must name the better master. ``BMC_RATE_DROPS`` must move, ``BMC_TAKEN`` must grow by at least the better master's Announces, and with the better master alone again nothing more may be dropped.
      - Best master design note, section Foreign masters; backup-master Announce storm
    * - ``bmc_bucket_resize``
      - 1
@@ -638,6 +638,10 @@ The best-master tests count in ticks of 1 µs, with a qualification window of 10
      - 1
      - Five runs of the unit, each restarted with a bucket of 8 tokens: ticks of 1 µs with ``TICKS`` 1, 4 and 0, ticks of 100 ns with ``TICKS`` 20, and ticks of one cycle with the reset value 2,500. Two better senders enter port 0's table first, which must take both and drop neither. Then 400 Announces, each from a sender not heard before, arrive back to back on port 0, so each needs a token. ``BMC_RATE_DROPS`` must grow by the 400 less the 8 tokens less the refills between the first and the last SFD at one token every max(``TICKS``, 1) ticks, within one token for the phase of the refill.
      - Registers (``BMC_BUCKET``), Best master design note, section Rate limit
+   * - ``bmc_reenable``
+     - 1
+     - The unit runs on all six ports in ticks of 100 ns with a holdoff of 2 µs and hears no Announce. ``ENABLE`` is cleared and set again four times, 1 µs apart. After each restart every port must read LISTENING once the next sweep has passed, and no bound assertion of the design may fail.
+     - Best master design note, section Port states
    * - ``bmc_gm_id_commit``
      - 1
      - One node with no Announce heard becomes grandmaster on all six ports with a zero clock identity pair, so the EUI-64 of port 0's node address is in use, and ``BMC_GM_CHANGES`` must read 1. Commits of that identity and of zero must leave the count as it was, a commit of identity A must add exactly one and a second commit of A nothing, and a commit of zero while A is in use must add one. Each commit lands at a random point of the sweep period. After every commit ``BMC_GM`` must read the identity in use. While the node is grandmaster, every Sync and Announce that leaves a port from 3 µs after a change must carry the new identity as sourcePortIdentity and, in an Announce, as grandmasterIdentity, byte for byte, with at least four Syncs and two Announces per port in 60 µs and tshark reading the PTP fields. A grandmaster model (priority1 50) on pair 0 then makes both ports of pair 0 SLAVE, which must add one, and a commit of identity B while slave must add nothing. With ``SLAVE_ONLY`` set the model stops, and every port must turn LISTENING 59 to 72 µs after its last Announce, with ``BMC_GM`` reading zero and one change counted. The model returns, and both ports of pair 0 must be SLAVE again 28 to 42 µs after LISTENING was read, with one more change counted. With ``SLAVE_ONLY`` clear the model stops again, and the node must claim with B 89 to 102 µs after its last Announce, adding exactly one and putting B on the wire. ``BMC_STATE``, ``BMC_GM`` and the count are read every 500 ns after each loss and return, and every read must give either the states, identity and count of the decision the ports hold or those of the next one. Until the ports follow, the lost grandmaster therefore stays in ``BMC_GM`` and the count does not move. The expected values come from the rule of the register description and the reference model (``rsp_model_bmc::in_use``). The first form of the test expected ``BMC_GM`` to fall to zero, counted once, as soon as the lost grandmaster's entry timed out while the ports were still SLAVE in their holdoff, and it failed there. That expectation was found at odds with the port-state rules of the Best-master design note, and the rule in the register description was corrected to follow them.

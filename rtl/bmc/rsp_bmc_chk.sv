@@ -30,6 +30,9 @@ module rsp_bmc_chk
       if (!rst_n) begin
         ticks_since <= '0;
         seen        <= 1'b0;
+      end else if (!enable || !ports[port]) begin
+        ticks_since <= '0;
+        seen        <= 1'b0;
       end else if (changed[port]) begin
         ticks_since <= '0;
         seen        <= 1'b1;
@@ -38,7 +41,8 @@ module rsp_bmc_chk
       end
     end
 
-    // A port leaving service changes at once, so only changes within service are limited.
+    // A port leaving service changes at once, and one put back in service leaves DISABLED at
+    // the next sweep, so only changes within one spell of service are limited.
     a_holdoff :
     assert property (@(posedge clk) disable iff (!rst_n)
         (changed[port] && seen && enable && ports[port] && $stable(

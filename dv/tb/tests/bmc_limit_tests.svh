@@ -421,3 +421,35 @@ task automatic test_bmc_bucket_rate();
                       TickCycles[phase] - 1, Ticks[phase], dropped, Count, low, high));
   end
 endtask
+
+// A restart of the unit within a holdoff. Clearing ENABLE puts every port in DISABLED at once,
+// and setting it again brings the ports back at the next sweep, whenever the last change was
+// (Best master design note, section Port states). The node hears no Announce, so every port
+// in service must read LISTENING once that sweep has passed, after each of several restarts
+// spaced well inside one holdoff.
+task automatic test_bmc_reenable();
+  localparam int Restarts = 4;
+  rsp_model_pkg::model_gen_t gen = bmc_gen_settings(0, 8'd128);
+  realtime sweep = BMC_FAST_SWEEP_TICKS * BMC_FAST_TICK;
+  realtime spacing = sweep + 500ns;
+
+  ring_start(1);
+  bmc_configure(0, 6'h3F, gen);
+  bmc_fast_settings(0, 6'h3F, 2, 20);
+  #(2 * spacing);
+  for (int restart = 0; restart < Restarts; restart++) begin
+    bit [31:0] state;
+    bmc_write(0, REG_BMC_CTRL, 32'h0);
+    bmc_write(0, REG_BMC_CTRL, BMC_ENABLE | (32'h3F << BMC_PORTS_LSB));
+    #(spacing);
+    bmc_read(0, REG_BMC_STATE, state);
+    for (int port = 0; port < 6; port++)
+      rsp_tb_env::check(state[3*port+:3] == STATE_LISTENING, $sformatf(
+                        "restart %0d: port %0d reads %s, LISTENING expected after the sweep",
+                        restart, port, bmc_state_name(state[3*port+:3])));
+  end
+  rsp_tb_env::check(spacing < BMC_FAST_HOLDOFF_TICKS * BMC_FAST_TICK,
+                    "the restarts are not spaced inside one holdoff");
+  $display("MEASURE bmc_reenable %0d restarts %0.1f us apart, holdoff %0.1f us", Restarts,
+           spacing / 1us, BMC_FAST_HOLDOFF_TICKS * BMC_FAST_TICK / 1us);
+endtask
