@@ -11,7 +11,7 @@ None. Every feature of the requirements is built.
 Missed targets
 --------------
 
-None. Every layout and equivalence target is met on this tree (Synthesis, section Layout).
+None. Every layout and equivalence target of the units is met on this tree (Synthesis, section Layout). The whole top has not been laid out again since the port constraints were corrected.
 
 Failing tests
 -------------

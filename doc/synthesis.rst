@@ -636,6 +636,9 @@ extracted wires after detailed routing, with the uncertainties of the SDC. The a
 is that of the standard cells, with the clock tree and repair buffers and without
 fill and taps, plus that of the macros. The router column gives the markers of the
 route DRC report and, in parentheses, the router's own count after its last pass.
+The time is the wall time of ``make pnr`` (synthesis, layout and check) and of
+``make equiv`` for the unit alone with ``NUM_CORES=3 NPROC=3``, on a machine shared
+with other jobs.
 
 All 20 unit module types were synthesized (``make synth-units``), laid out and
 checked on the RTL of this tree, which adds the 10 Gb/s MAC (``rsp_xmac``) and the
@@ -648,6 +651,17 @@ for byte as they were. One ``make equiv`` of all 20 units on the final RTL then
 proved every routed netlist. Forwarding was synthesized, laid out and proved once
 more after a one-line change of its RTL on this tree (the sequence number of
 cut-through copies), and its row gives that run.
+
+After the change of the port constraints (section Constraints), the 13 units whose
+RTL does not change in the current round were synthesized, laid out, checked and
+proved again one at a time with ``make pnr`` and ``make equiv``: the PTP record
+fork, the step converter, the tagger, both generators, the servo, the port 4
+attachment, the CSR unit, the host port, forwarding, the queues, the duplicate table
+and the buffer. The rows with a time come from these runs. The change does not touch
+the constraints of these units, and every figure came out as in the earlier run,
+the obstructions and the repair after routing below included. The rows of the two
+MACs are from the constraints before the change, and the section Trial of the MACs
+gives their layout with the new ones.
 
 The route DRC check deleted 172 register file obstructions over the 20 units (72 in
 the buffer, 64 in the queue, 16 each in forwarding and the host port, 4 in the CSR
@@ -671,6 +685,7 @@ extracted wires and was left as it was.
      - Router violations
      - Unrouted nets
      - Equivalence (``make equiv``)
+     - Time, ``make pnr`` + ``make equiv`` (s)
    * - ``rsp_ptp_fork`` (PTP record fork)
      - ``clk``
      - 21
@@ -682,6 +697,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 38 + 2
    * - ``rsp_stepconv`` (step converter)
      - ``clk``
      - 46,584
@@ -693,6 +709,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 82 + 14
    * - ``rsp_timebase`` (time base)
      - ``clk``
      - 3,873
@@ -704,6 +721,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * - ``rsp_tagger`` (tagger)
      - ``clk``
      - 3,817
@@ -715,6 +733,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 40 + 2
    * - ``rsp_tc`` (transparent clock)
      - ``clk``
      - 5,388
@@ -726,6 +745,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * - ``rsp_classifier`` (classifier)
      - ``clk``
      - 12,365
@@ -737,6 +757,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * - ``rsp_bmc`` (best master)
      - ``clk``
      - 29,159
@@ -748,6 +769,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * - ``rsp_ptpgen`` (PTP generator)
      - ``clk``
      - 4,543
@@ -759,6 +781,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 41 + 3
    * - ``rsp_supgen`` (supervision generator)
      - ``clk``
      - 3,098
@@ -770,6 +793,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 41 + 2
    * - ``rsp_pdelay`` (peer delay)
      - ``clk``
      - 51,155
@@ -781,6 +805,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * - ``rsp_servo`` (servo)
      - ``clk``
      - 45,940
@@ -792,7 +817,8 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
-   * - ``rsp_mac`` (MAC)
+     - 87 + 36
+   * - ``rsp_mac`` (MAC), port constraints before the change
      - ``clk``
      - 23,543
      - 0
@@ -803,6 +829,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * -
      - ``gmii_rx_clk``
      -
@@ -811,6 +838,7 @@ extracted wires and was left as it was.
      -
      - +971.9 / +986.4
      - +60.8 / +18.6
+     -
      -
      -
      -
@@ -825,7 +853,8 @@ extracted wires and was left as it was.
      -
      -
      -
-   * - ``rsp_xmac`` (10 Gb/s MAC)
+     -
+   * - ``rsp_xmac`` (10 Gb/s MAC), port constraints before the change
      - ``clk``
      - 34,432
      - 0
@@ -836,6 +865,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - not recorded
    * -
      - ``xgmii_rx_clk``
      -
@@ -844,6 +874,7 @@ extracted wires and was left as it was.
      -
      - +941.2 / +971.5
      - +64.2 / +18.7
+     -
      -
      -
      -
@@ -858,6 +889,7 @@ extracted wires and was left as it was.
      -
      -
      -
+     -
    * - ``rsp_attach_mux`` (port 4 attachment)
      - ``clk``
      - 1,765
@@ -869,6 +901,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 35 + 1
    * - ``rsp_csr`` (registers)
      - ``clk``
      - 50,264
@@ -880,6 +913,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 106 + 30
    * - ``rsp_host`` (host port)
      - ``clk``
      - 15,860
@@ -891,6 +925,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 60 + 5
    * - ``rsp_fwd`` (forwarding)
      - ``clk``
      - 46,957
@@ -902,6 +937,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 84 + 13
    * - ``rsp_queue`` (queues)
      - ``clk``
      - 41,451
@@ -913,6 +949,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 326 + 18
    * - ``rsp_dupdisc`` (duplicate table)
      - ``clk``
      - 11,830
@@ -924,6 +961,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 71 + 4
    * - ``rsp_bufmgr`` (buffer)
      - ``clk``
      - 91,015
@@ -935,6 +973,7 @@ extracted wires and was left as it was.
      - 0 (0)
      - 0
      - proved, exit 0
+     - 253 + 18
 
 All 20 unit module types pass. One of each type holds 523,060 standard cells of
 60,970 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
@@ -965,8 +1004,108 @@ extracted wires ended at -14.1 ps. The second, with a hold repair margin of 60 p
 this unit alone, ended at -21.7 ps, because the repair then traded hold against setup.
 The repair after routing (section Hold at the buffer's macro pins) passed the third.
 
+Trial of the MACs
+~~~~~~~~~~~~~~~~~
+
+Both MACs were laid out once with the port constraints of the section Constraints,
+on the RTL of this tree, with ``make pnr`` and ``make equiv`` for each unit alone
+(``NUM_CORES=3 NPROC=3``). The asynchronous FIFO that both use is being changed, and
+both will be laid out again with it, so these runs are a trial of the constraints and
+not a sign-off. Both pass
+the layout check and are proved equal to their RTL. The hold repair meets the GMII
+and XGMII receive inputs at their minimum delay of 0 ps, and the link-fault crossing
+of the 10 Gb/s MAC is timed against the 2,000 ps limit with no hold check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make pnr``)
+     - Clock
+     - Cells
+     - Area, cells + macros (um\ :sup:`2`)
+     - Utilization (%)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router violations
+     - Unrouted nets
+     - Equivalence (``make equiv``)
+     - Time, ``make pnr`` + ``make equiv`` (s)
+   * - ``rsp_mac`` (MAC)
+     - ``clk``
+     - 23,687
+     - 3,186 + 0
+     - 55.2
+     - +223.1 / +339.0
+     - +22.4 / +17.1
+     - 0 (0)
+     - 0
+     - proved, exit 0
+     - 89 + 10
+   * -
+     - ``gmii_rx_clk``
+     -
+     -
+     -
+     - +971.9 / +986.4
+     - +62.1 / +18.8
+     -
+     -
+     -
+     -
+   * -
+     - ``gmii_tx_clk``
+     -
+     -
+     -
+     - +1,699.6 / +1,860.1
+     - +67.8 / +18.9
+     -
+     -
+     -
+     -
+   * - ``rsp_xmac`` (10 Gb/s MAC)
+     - ``clk``
+     - 35,230
+     - 4,404 + 0
+     - 56.4
+     - +264.2 / +356.9
+     - +39.5 / +18.0
+     - 0 (0)
+     - 0
+     - proved, exit 0
+     - 98 + 8
+   * -
+     - ``xgmii_rx_clk``
+     -
+     -
+     -
+     - +939.1 / +970.4
+     - +63.8 / +18.0
+     -
+     -
+     -
+     -
+   * -
+     - ``xgmii_tx_clk``
+     -
+     -
+     -
+     - +939.0 / +968.3
+     - +62.5 / +17.9
+     -
+     -
+     -
+     -
+
+Against the runs with the earlier constraints, the MAC has 144 more cells and the
+10 Gb/s MAC 798 more. The setup slack of every clock moves by at most 24 ps, and the
+hold slack at BC ends between +17.1 ps and +18.9 ps.
+
 Whole top
 ~~~~~~~~~
+
+The whole top was laid out with the port constraints before the change of the
+section Constraints and has not been laid out with the new ones yet.
 
 ``make pnr-top NUM_CORES=3`` laid out synthesis's netlist of the whole top on the RTL
 of this tree (482,363 cells, 142,831 registers and 155 macros from ``make synth``),
