@@ -2167,6 +2167,53 @@ The specification leaves these points open to the tests above:
 - "No frame waits for a timeout" is read as: a frame queued for port 4 after a fault leaves within 30 µs, which is more than the queue ahead of it needs at 10 Gb/s.
 - A Pdelay_Req drained by a fault gets no answer, so ``PD_RESP_MISSED`` is not checked in ``xg_fault``.
 
+Tests of the faults of release 1.1
+----------------------------------
+
+Each fault found in release 1.1 (Design review, section Faults found in release 1.1) has a test that was run on the RTL of release 1.1 and failed, and passes on this tree. The top-level tests were written from the interface specification without reading the RTL, and the unit cases beside the fix. A test whose unit port changed (``unit_tc``) ran against release 1.1 in a copy of its testbench without the new connection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Release 1.1
+     - This tree
+   * - ``lsdu_cut_through``
+     - every cut-through copy of a frame with a wrong LSDU size left with a good FCS (29 of 29 in HSR node mode, 26 of 26 in HSR-SAN RedBox mode and on each of ports 1 to 3 of the QuadBox)
+     - passes at seeds 1 to 3, every such copy with the complement of its FCS
+   * - ``unit_classifier``
+     - 468 failed checks, the eof assertion fired 437 times
+     - passes, 437 frames ended errored for their LSDU size alone
+   * - ``bmc_storm_live_gm``
+     - pair 0 left SLAVE at 56 of 115 samples (worse senders every 6 µs), and at 6 to 23 of 115 in the first form of the test (every 8 µs)
+     - passes, SLAVE at all 115 samples with 16 Announces of the storm dropped
+   * - ``bmc_bucket_resize``, ``bmc_bucket_rate``, ``bmc_reenable``
+     - the bucket limit assertion on every port, 221 drops where 50 or 51 were due at ``TICKS`` 1, and 24 holdoff assertions
+     - pass
+   * - ``unit_bmc``
+     - 8 failed checks of the storm cases (230 of 240 Announces of known or leading senders dropped), the resize assertion, and 7 failed refill settings with 500 refill period assertions
+     - passes
+   * - ``tx_reset_sync``, ``tx_reset_sync_xg``
+     - port 1 idle 5.5 to 20.0 µs after 8 of 10 resets and a 36-byte runt, port 4 idle 4.5 to 20.2 µs after 6 of 10 and a 20-byte runt
+     - pass, worst idle after a reset 832 ns and 883 ns, correctionField error at most 2.2 ns
+   * - ``unit_tc``
+     - 22 underruns and 304 stalled frames in the transmit reset phase
+     - passes, 5,239 checks
+   * - ``unit_afifo``
+     - 64 to 101 failures at each of seeds 1 to 5, stale words of the previous lap read, and 4 to 10 cut frames a seed ending good with a stale tail
+     - passes at seeds 1 to 12
+   * - ``pdelay_rx_reset_late``, ``unit_pdelay``
+     - ``PD_RESP_MISSED`` +0 and a 323 ns sample in the filter, and 578 failed unit checks
+     - pass, the exchange missed and its sample dropped
+   * - ``time_set_exact``
+     - 16 of 35 snapshots 1 ns low (1,004 ns where 1,005 ns was due 4 cycles after the set)
+     - passes, 0 of 35 off
+   * - ``time_seconds_wrap``
+     - the time base checker's ``a_ptp_never_back`` failed at the wrap
+     - passes, 0.000000402 s read 203 cycles after the set
+
+The servo testbench took its rate check from a single reading of ``freq_adj`` after 158 Sync pairs. With the exact set, the servo's step lands half a nanosecond nearer, the loop takes another path and that reading missed 3 % of 30 ppm. The check now takes the rate of the residence counter, which runs at ``freq_adj`` and is never slewed, over 2,000 Sync pairs after the lock, within the same 3 % (servo note, section Verification). With the integrator gain zeroed, its sign reversed or its shift ignored in a copy of the servo, the check fails.
+
 Continuous integration
 ----------------------
 
