@@ -104,6 +104,18 @@ Weaknesses
      - ``xg_line_rate`` checks every frame on the XGMII whole, with gaps of 9 to 15 bytes and no underrun, but not a full wire. ``unit_bufq`` keeps port 4's wire 100 % busy in its fast egress phase.
    * - A heavy patch load (every port 4 frame a held Sync read with metadata words 1 to 3, all of 61 to 65 bytes) takes idle slots ahead of port 4 and leaves its egress short of line rate.
      - Patch writes have the first claim on idle slots. A trial of the buffer testbench saw port 4's wire 88 % busy in that case, which no test covers.
+   * - The gray pointers of the clock-crossing FIFO (``rsp_async_fifo``) have no reset value of their own, against the rule that all control state is reset.
+     - A reset that moved a pointer at once would show the other side a jump of several bits, which is the fault the FIFO's handshake removes. The pointer is cleared one bit per clock while the other side flushes, which also gives it its value after power-up, and both sides hold their outputs idle until then. The FIFO checker asserts that a pointer never changes in more than one bit per clock.
+   * - The rewriter's handling of a transmit reset relies on the MAC dropping a frame whose first word was handed over in a cycle exactly when the reset is still seen in the next cycle.
+     - Both MACs do so, and ``unit_tc``, ``tx_reset_sync`` and ``tx_reset_sync_xg`` pass, but no assertion of the MAC checkers states it.
+   * - A transmit reset that cuts a long frame delays the first frame after the reset by the time the port's reader takes to read the rest of the cut frame at one word per 40 ns slot round.
+     - The rule of the interface specification (Port transmit reset) names this exception. ``tx_reset_sync`` saw at most 832 ns of idle after a reset with frames of up to 300 bytes, and longer cut frames were not measured.
+   * - An Announce of a sender already in a port's table passes the rate limit without a token, so up to two fixed senders a port are not rate-limited.
+     - Each refreshes only its own entry, and a storm of new identities still spends tokens. The limit must not starve the port's best sender.
+   * - A peer delay result that fails its range check in the same cycle as a receive reset of its port may count ``PD_RESP_MISSED`` twice.
+     - Found by reading the fix of the late receive reset, not shown by a test. The dropped result of a lost exchange should prevent it, and the window is a few cycles wide.
+   * - In a transmit reset test, a Sync that arrived before the reset once left after one that arrived during it.
+     - The later Sync had VLAN priority 7 and the earlier one priority 0, so the transmit side took it first as the interface specification allows. Over eight seeds of ``tx_reset_sync`` no order was broken within one class and priority, but the specification does not promise that order and no test checks it.
    * - A timed frame on the XGMII always starts in lane 0 and starts the deficit idle count afresh.
      - It keeps the start delay exact. The effect on the average gap of a run with many timed frames is not measured.
    * - The idle flag of the GMII MAC waits 96 core cycles after its port closes before it reports idle.
