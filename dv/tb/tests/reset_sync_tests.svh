@@ -251,10 +251,10 @@ endfunction
 
 // The model check of ring_check, with every copy for the egress port that was queued in a burst
 // before its reset ended made optional, and the frames cut by a reset taken out of what it sees.
-// Returns the frames the model expects on the egress port.
-function automatic int txr_model_check(int egress);
+// offered gives the frames the model expects on the egress port.
+task automatic txr_model_check(input int egress, output int offered);
   rsp_model_pkg::rsp_model_node model = model_board.nodes[0];
-  int offered = 0;
+  offered = 0;
   model_probe.collect();
   for (int i = model_board.seen.size() - 1; i >= 0; i--) begin
     rsp_model_pkg::rsp_model_seen item = model_board.seen[i];
@@ -279,8 +279,7 @@ function automatic int txr_model_check(int egress);
   rsp_tb_env::note($sformatf("model: %0d frames matched, %0d errors", model_board.matched_frames,
                              model_board.errors));
   check_pcaps();
-  return offered;
-endfunction
+endtask
 
 task automatic txr_run(int egress, int bursts);
   int        index = 0;
@@ -320,7 +319,7 @@ task automatic txr_run(int egress, int bursts);
   txr_check_resume(egress, idle_worst);
   $display("MEASURE resume idle %0.1f ns worst over %0d resets", idle_worst / 1ns,
            txr_released.size());
-  offered = txr_model_check(egress);
+  txr_model_check(egress, offered);
   foreach (model_board.residence_error[kind]) begin
     synced += model_board.residence_error[kind].count;
     if (model_board.residence_error[kind].worst > worst) worst = model_board.residence_error[kind].worst;

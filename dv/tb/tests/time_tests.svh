@@ -291,12 +291,13 @@ endfunction
 // FREQ_ADJ 0, +2^30 and -50 ppm, each followed by a snapshot 3 to 7 cycles after the set pulse
 // and by one about 200 and 400 cycles after it, must give the exact time of time_after_set in
 // whole ns.
+typedef struct {
+  bit [47:0] sec;
+  bit [31:0] ns;
+  int freq_adj;
+} time_case_t;
+
 task automatic test_time_set_exact();
-  typedef struct {
-    bit [47:0] sec;
-    bit [31:0] ns;
-    int freq_adj;
-  } time_case_t;
   time_case_t cases[$] = '{
       '{48'd100, 32'd1_000, 0},
       '{48'h1_2345_6789, 32'd999_999_997, 0},
