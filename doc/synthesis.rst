@@ -228,7 +228,7 @@ inside the unit.
 Results
 -------
 
-``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 482,363 cells (142,831 registers) and 239,574 um\ :sup:`2` with 155 macros. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The layout estimate misses the core clock by 108 ps on the reset port ``gmii_rx_rst_n[0]`` into the first stages of its receive FIFO synchronizers (see below) and by 37.2 ps on the worst core path, in the transparent clock of port 4 (``link_add_q`` into ``base_low``). The worst XGMII paths of the netlist before buffering are the CRCs (-678 ps on transmit, a fan-out group that meets the clock once buffered, and -504 ps on receive, -130 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). A run one commit earlier, before a one-line change in forwarding, gave 481,059 cells and put the worst estimates on ``xgmii_rx_rst_n`` (-127 ps) and in the peer delay calculation (-43.2 ps). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 482,363 cells (142,831 registers) and 239,574 um\ :sup:`2` with 155 macros. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The synthesis that ``make pnr-top`` made of the RTL with the fixes of release 1.1 gave 483,005 cells (142,967 registers) and 239,658 um\ :sup:`2`, and its estimate missed the core clock by 101 ps on ``gmii_rx_rst_n[5]`` into the first stages of its receive FIFO synchronizers and by 38.9 ps on the worst core path (``SERVO_CTRL`` into the time base's scaled adjustment). The rest of this section is from the synthesis before the fixes. The layout estimate misses the core clock by 108 ps on the reset port ``gmii_rx_rst_n[0]`` into the first stages of its receive FIFO synchronizers (see below) and by 37.2 ps on the worst core path, in the transparent clock of port 4 (``link_add_q`` into ``base_low``). The worst XGMII paths of the netlist before buffering are the CRCs (-678 ps on transmit, a fan-out group that meets the clock once buffered, and -504 ps on receive, -130 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). A run one commit earlier, before a one-line change in forwarding, gave 481,059 cells and put the worst estimates on ``xgmii_rx_rst_n`` (-127 ps) and in the peer delay calculation (-43.2 ps). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -630,46 +630,15 @@ last column of the table is from ``make pnr UNITS=rsp_bufmgr`` with the hook.
 Results
 ~~~~~~~
 
-Every figure of the table below comes from ``make pnr``, and the last column from
-``make equiv``. Setup and hold slack are the worst of each clock at WC and at BC on
-extracted wires after detailed routing, with the uncertainties of the SDC. The area
-is that of the standard cells, with the clock tree and repair buffers and without
-fill and taps, plus that of the macros. The router column gives the markers of the
-route DRC report and, in parentheses, the router's own count after its last pass.
-The time is the wall time of ``make pnr`` (synthesis, layout and check) and of
-``make equiv`` for the unit alone with ``NUM_CORES=3 NPROC=3``, on a machine shared
-with other jobs.
-
-All 20 unit module types were synthesized (``make synth-units``), laid out and
-checked on the RTL of this tree, which adds the 10 Gb/s MAC (``rsp_xmac``) and the
-port 4 attachment (``rsp_attach_mux``) to ``syn/units.txt`` and builds the shared
-buffer from 128-bit rows. The units whose own RTL is as in release 1.0 were laid out
-again too, because the global configuration type of the package changed. The
-sign-off reports of the two MACs were written again from their routed layouts with
-the corrected slack reading (section Layout), which left their routed netlists byte
-for byte as they were. One ``make equiv`` of all 20 units on the final RTL then
-proved every routed netlist. Forwarding was synthesized, laid out and proved once
-more after a one-line change of its RTL on this tree (the sequence number of
-cut-through copies), and its row gives that run.
-
-After the change of the port constraints (section Constraints), the 13 units whose
-RTL does not change in the current round were synthesized, laid out, checked and
-proved again one at a time with ``make pnr`` and ``make equiv``: the PTP record
-fork, the step converter, the tagger, both generators, the servo, the port 4
-attachment, the CSR unit, the host port, forwarding, the queues, the duplicate table
-and the buffer. The rows with a time come from these runs. The change does not touch
-the constraints of these units, and every figure came out as in the earlier run,
-the obstructions and the repair after routing below included. The rows of the two
-MACs are from the constraints before the change, and the section Trial of the MACs
-gives their layout with the new ones.
-
-The route DRC check deleted 172 register file obstructions over the 20 units (72 in
-the buffer, 64 in the queue, 16 each in forwarding and the host port, 4 in the CSR
-unit) and found no violation in any unit. The hold repair after routing changed two
-units. In the buffer it added 323 hold cells and resized 177 cells, and the worst
-hold slack at BC went from +3.1 ps to +16.1 ps. In the queue it added 9 hold cells
-and resized 20, from +4.1 ps to +16.8 ps. Every other unit met the 5 ps margin on
-extracted wires and was left as it was.
+Every figure of the table below comes from one ``make pnr`` of all 20 unit module
+types on the RTL and constraints of this tree, with ``NUM_CORES=2 NPROC=2``, and the
+last column from the ``make equiv`` that followed it. Each unit was synthesized and
+laid out afresh in emptied folders. Setup and hold slack are the worst of each clock
+at WC and at BC on extracted wires after detailed routing, with the uncertainties of
+the SDC. The area is that of the standard cells, with the clock tree and repair
+buffers and without fill and taps, plus that of the macros. The router column gives
+the markers of the route DRC report. The layout check also read the router's own
+count after its last pass for every unit and found it zero.
 
 .. list-table::
    :header-rows: 1
@@ -685,7 +654,6 @@ extracted wires and was left as it was.
      - Router violations
      - Unrouted nets
      - Equivalence (``make equiv``)
-     - Time, ``make pnr`` + ``make equiv`` (s)
    * - ``rsp_ptp_fork`` (PTP record fork)
      - ``clk``
      - 21
@@ -694,10 +662,9 @@ extracted wires and was left as it was.
      - 1.1
      - +330.8 / +395.3
      - +109.7 / +40.2
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 38 + 2
    * - ``rsp_stepconv`` (step converter)
      - ``clk``
      - 46,584
@@ -706,22 +673,20 @@ extracted wires and was left as it was.
      - 56.9
      - +272.7 / +363.3
      - +63.3 / +18.8
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 82 + 14
    * - ``rsp_timebase`` (time base)
      - ``clk``
-     - 3,873
+     - 3,888
      - 0
-     - 482 + 0
-     - 53.2
-     - +224.3 / +854.4
-     - +34.1 / +19.2
-     - 0 (0)
+     - 484 + 0
+     - 53.4
+     - +219.0 / +850.4
+     - +38.6 / +20.0
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * - ``rsp_tagger`` (tagger)
      - ``clk``
      - 3,817
@@ -730,46 +695,42 @@ extracted wires and was left as it was.
      - 54.6
      - +247.4 / +351.2
      - +47.4 / +19.6
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 40 + 2
    * - ``rsp_tc`` (transparent clock)
      - ``clk``
-     - 5,388
+     - 5,573
      - 0
-     - 683 + 0
-     - 52.6
-     - +250.4 / +350.5
-     - +28.9 / +17.8
-     - 0 (0)
+     - 692 + 0
+     - 53.2
+     - +260.3 / +364.2
+     - +37.7 / +19.6
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * - ``rsp_classifier`` (classifier)
      - ``clk``
-     - 12,365
+     - 12,323
      - 0
-     - 1,513 + 0
+     - 1,516 + 0
      - 56.7
-     - +347.7 / +402.0
-     - +31.6 / +19.2
-     - 0 (0)
+     - +340.9 / +398.6
+     - +29.8 / +18.3
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * - ``rsp_bmc`` (best master)
      - ``clk``
-     - 29,159
+     - 27,987
      - 0
-     - 3,126 + 0
-     - 55.7
-     - +272.6 / +363.1
-     - +35.3 / +19.0
-     - 0 (0)
+     - 3,051 + 0
+     - 54.3
+     - +261.6 / +357.5
+     - +33.3 / +19.8
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * - ``rsp_ptpgen`` (PTP generator)
      - ``clk``
      - 4,543
@@ -778,10 +739,9 @@ extracted wires and was left as it was.
      - 57.7
      - +746.7 / +1,121.1
      - +37.4 / +18.7
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 41 + 3
    * - ``rsp_supgen`` (supervision generator)
      - ``clk``
      - 3,098
@@ -790,22 +750,20 @@ extracted wires and was left as it was.
      - 56.6
      - +800.8 / +1,140.1
      - +23.3 / +19.5
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 41 + 2
    * - ``rsp_pdelay`` (peer delay)
      - ``clk``
-     - 51,155
+     - 50,965
      - 0
-     - 5,901 + 0
-     - 64.8
-     - +342.4 / +926.8
-     - +34.9 / +15.0
-     - 0 (0)
+     - 5,893 + 0
+     - 64.7
+     - +295.1 / +904.7
+     - +41.5 / +16.8
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * - ``rsp_servo`` (servo)
      - ``clk``
      - 45,940
@@ -814,31 +772,28 @@ extracted wires and was left as it was.
      - 62.2
      - +137.5 / +313.1
      - +41.5 / +15.1
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 87 + 36
-   * - ``rsp_mac`` (MAC), port constraints before the change
+   * - ``rsp_mac`` (MAC)
      - ``clk``
-     - 23,543
+     - 23,981
      - 0
-     - 3,172 + 0
-     - 55.0
-     - +220.0 / +337.3
-     - +22.2 / +18.1
-     - 0 (0)
+     - 3,207 + 0
+     - 55.2
+     - +262.4 / +358.2
+     - +23.4 / +18.4
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * -
      - ``gmii_rx_clk``
      -
      -
      -
      -
-     - +971.9 / +986.4
-     - +60.8 / +18.6
-     -
+     - +971.8 / +986.2
+     - +66.0 / +19.5
      -
      -
      -
@@ -848,33 +803,30 @@ extracted wires and was left as it was.
      -
      -
      -
-     - +1,689.0 / +1,853.9
-     - +66.4 / +17.4
+     - +1,692.1 / +1,860.3
+     - +66.5 / +20.0
      -
      -
      -
-     -
-   * - ``rsp_xmac`` (10 Gb/s MAC), port constraints before the change
+   * - ``rsp_xmac`` (10 Gb/s MAC)
      - ``clk``
-     - 34,432
+     - 35,468
      - 0
-     - 4,322 + 0
-     - 55.3
-     - +287.5 / +368.0
-     - +29.9 / +16.9
-     - 0 (0)
+     - 4,425 + 0
+     - 56.3
+     - +293.2 / +373.3
+     - +41.0 / +17.9
+     - 0
      - 0
      - proved, exit 0
-     - not recorded
    * -
      - ``xgmii_rx_clk``
      -
      -
      -
      -
-     - +941.2 / +971.5
-     - +64.2 / +18.7
-     -
+     - +934.9 / +964.5
+     - +65.1 / +18.9
      -
      -
      -
@@ -884,9 +836,8 @@ extracted wires and was left as it was.
      -
      -
      -
-     - +943.7 / +971.9
-     - +63.5 / +18.6
-     -
+     - +936.4 / +964.8
+     - +63.4 / +17.9
      -
      -
      -
@@ -898,10 +849,9 @@ extracted wires and was left as it was.
      - 46.1
      - +142.3 / +299.1
      - +74.8 / +24.5
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 35 + 1
    * - ``rsp_csr`` (registers)
      - ``clk``
      - 50,264
@@ -910,10 +860,9 @@ extracted wires and was left as it was.
      - 59.4
      - +558.3 / +1,031.3
      - +47.9 / +18.7
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 106 + 30
    * - ``rsp_host`` (host port)
      - ``clk``
      - 15,860
@@ -922,10 +871,9 @@ extracted wires and was left as it was.
      - 52.1
      - +153.2 / +306.0
      - +40.0 / +13.0
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 60 + 5
    * - ``rsp_fwd`` (forwarding)
      - ``clk``
      - 46,957
@@ -934,10 +882,9 @@ extracted wires and was left as it was.
      - 55.7
      - +23.7 / +256.3
      - +59.6 / +13.7
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 84 + 13
    * - ``rsp_queue`` (queues)
      - ``clk``
      - 41,451
@@ -946,10 +893,9 @@ extracted wires and was left as it was.
      - 46.9
      - +287.1 / +378.1
      - +61.4 / +16.9
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 326 + 18
    * - ``rsp_dupdisc`` (duplicate table)
      - ``clk``
      - 11,830
@@ -958,10 +904,9 @@ extracted wires and was left as it was.
      - 45.7
      - +214.7 / +340.6
      - +54.5 / +19.4
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 71 + 4
    * - ``rsp_bufmgr`` (buffer)
      - ``clk``
      - 91,015
@@ -970,13 +915,12 @@ extracted wires and was left as it was.
      - 46.5
      - +3.8 / +236.3
      - +57.1 / +16.1
-     - 0 (0)
+     - 0
      - 0
      - proved, exit 0
-     - 253 + 18
 
-All 20 unit module types pass. One of each type holds 523,060 standard cells of
-60,970 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
+All 20 unit module types pass. One of each type holds 523,330 standard cells of
+61,038 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
 violation and no unrouted net, every routed netlist is proved equal to its RTL, and
 setup and hold are met everywhere. The worst setup slack at WC is that of the buffer
 (+3.8 ps), on the path from the writer input ``wr_i[2].word`` through admission to
@@ -984,16 +928,23 @@ the output ``admit_o[2].admitted``. The path runs straight through the unit, so 
 has 20 % of the period inside it (section Unit constraints), and its real margin
 depends on the neighbours' share, which only the whole-top layout times. The next is
 forwarding (+23.7 ps, from the configuration input ``cfg.set`` into the issue
-stage's job register ``u_issue.a_job``). Forwarding had +154.5 ps in release 1.0 and
-+40.0 ps one commit earlier on this tree, on a path from ``dup_o.req_ready`` straight
-through to ``enq_o.rsv_valid``, so its figure moves by more than 100 ps between
-syntheses of nearly the same RTL. The servo (+137.5 ps), the port 4 attachment
-(+142.3 ps) and the host port (+153.2 ps) follow. The 10 Gb/s MAC meets both XGMII
-clocks with more than 940 ps to spare at WC, on the crossings into them.
+stage's job register ``u_issue.a_job``). Forwarding had +154.5 ps in release 1.0, so
+its figure moves by more than 100 ps between syntheses of nearly the same RTL. The
+servo (+137.5 ps), the port 4 attachment (+142.3 ps) and the host port (+153.2 ps)
+follow. The units whose RTL the fixes of this tree changed (classifier, best-master
+unit, transparent clock, peer delay, time base and both MACs through their FIFO)
+meet the core clock by +219.0 ps or more at WC.
 
 Hold slack at BC ends between +13.0 ps and +24.5 ps on every unit (+40.2 ps on the
 PTP record fork), because the repair before routing pads the ends to its 20 ps margin
-on estimated wires, and extraction takes up to 9 ps of that back.
+on estimated wires, and extraction takes up to 9 ps of that back. The GMII and
+XGMII receive inputs, now without hold credit, meet hold at BC with the repair's
+margin.
+
+The route DRC check deleted 172 register file obstructions over the 20 units (72 in
+the buffer, 64 in the queue, 16 each in forwarding and the host port, 4 in the CSR
+unit) and found no violation in any unit. The hold repair after routing changed the
+buffer and the queue, and every other unit met the 5 ps margin on extracted wires.
 
 In release 1.0 the buffer unit, then with 64-bit rows, failed on hold at BC in its
 two first attempts, on the paths from the bank address registers
@@ -1004,158 +955,43 @@ extracted wires ended at -14.1 ps. The second, with a hold repair margin of 60 p
 this unit alone, ended at -21.7 ps, because the repair then traded hold against setup.
 The repair after routing (section Hold at the buffer's macro pins) passed the third.
 
-Trial of the MACs
-~~~~~~~~~~~~~~~~~
-
-Both MACs were laid out once with the port constraints of the section Constraints,
-on the RTL of this tree, with ``make pnr`` and ``make equiv`` for each unit alone
-(``NUM_CORES=3 NPROC=3``). The asynchronous FIFO that both use is being changed, and
-both will be laid out again with it, so these runs are a trial of the constraints and
-not a sign-off. Both pass
-the layout check and are proved equal to their RTL. The hold repair meets the GMII
-and XGMII receive inputs at their minimum delay of 0 ps, and the link-fault crossing
-of the 10 Gb/s MAC is timed against the 2,000 ps limit with no hold check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (``make pnr``)
-     - Clock
-     - Cells
-     - Area, cells + macros (um\ :sup:`2`)
-     - Utilization (%)
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-     - Router violations
-     - Unrouted nets
-     - Equivalence (``make equiv``)
-     - Time, ``make pnr`` + ``make equiv`` (s)
-   * - ``rsp_mac`` (MAC)
-     - ``clk``
-     - 23,687
-     - 3,186 + 0
-     - 55.2
-     - +223.1 / +339.0
-     - +22.4 / +17.1
-     - 0 (0)
-     - 0
-     - proved, exit 0
-     - 89 + 10
-   * -
-     - ``gmii_rx_clk``
-     -
-     -
-     -
-     - +971.9 / +986.4
-     - +62.1 / +18.8
-     -
-     -
-     -
-     -
-   * -
-     - ``gmii_tx_clk``
-     -
-     -
-     -
-     - +1,699.6 / +1,860.1
-     - +67.8 / +18.9
-     -
-     -
-     -
-     -
-   * - ``rsp_xmac`` (10 Gb/s MAC)
-     - ``clk``
-     - 35,230
-     - 4,404 + 0
-     - 56.4
-     - +264.2 / +356.9
-     - +39.5 / +18.0
-     - 0 (0)
-     - 0
-     - proved, exit 0
-     - 98 + 8
-   * -
-     - ``xgmii_rx_clk``
-     -
-     -
-     -
-     - +939.1 / +970.4
-     - +63.8 / +18.0
-     -
-     -
-     -
-     -
-   * -
-     - ``xgmii_tx_clk``
-     -
-     -
-     -
-     - +939.0 / +968.3
-     - +62.5 / +17.9
-     -
-     -
-     -
-     -
-
-Against the runs with the earlier constraints, the MAC has 144 more cells and the
-10 Gb/s MAC 798 more. The setup slack of every clock moves by at most 24 ps, and the
-hold slack at BC ends between +17.1 ps and +18.9 ps.
-
 Whole top
 ~~~~~~~~~
 
-The whole top was laid out with the port constraints before the change of the
-section Constraints and has not been laid out with the new ones yet.
-
-``make pnr-top NUM_CORES=3`` laid out synthesis's netlist of the whole top on the RTL
-of this tree (482,363 cells, 142,831 registers and 155 macros from ``make synth``),
-with the settings above, in 959 s (16 minutes) of flow steps on three cores and
-8.9 GB at most. The layout check passes: setup and hold are met on every clock at
-both corners, every net is routed, and the route DRC report holds no violation.
+``make pnr-top NUM_CORES=4`` synthesized the whole top of this tree afresh and laid
+it out with the settings and constraints above, in 753 s of flow steps on four
+cores and 9.2 GB at most, beside other jobs. The layout check passes: setup and hold
+are met on every clock at both corners, every net is routed, and the route DRC
+report holds no violation.
 
 .. list-table::
    :header-rows: 1
 
    * - Item (``make pnr-top``)
      - Result
-   * - core clock tree
-     - latency 462 ps to 719 ps at WC on placement estimates, skew 257 ps
    * - hold buffers
-     - 118,844 after the clock tree, 14,382 after global routing. After detailed routing the worst hold slack on extracted wires was +9.4 ps, over the 5 ps margin, and the repair after routing kept it there while it mended one pin at its slew or load limit
+     - 123,240 after the clock tree, 42,023 after global routing, then the repair after detailed routing on extracted wires
    * - cells and area
-     - 652,840 standard cells, 81,667 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 48.2 % of a core of 526,414 um\ :sup:`2`
+     - 684,161 standard cells, 84,713 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 48.7 % of a core of 526,492 um\ :sup:`2`
    * - detailed routing
-     - 35,880 violations after the first pass, 0 at its end, 4.68 m of wire, no unrouted net. The router's count after the routing of the repair was 0, with 132 markers among cells, supplies and obstructions set aside. The check then deleted the 172 register file obstructions and found no violation
+     - 39,271 violations after the first pass, 0 at its end, no unrouted net, 0 markers in the route DRC report after the check deleted the register file obstructions
    * - core clock (2,500 ps), setup WC / BC
-     - +94.2 / +857.8 ps
+     - +46.5 / +817.7 ps
    * - core clock, hold WC / BC
-     - +20.9 / +9.7 ps
+     - +46.9 / +11.2 ps
    * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,117.7 ps (port 3), +16.9 ps (port 3)
+     - +845.9 ps (port 4), +17.9 ps (port 2)
    * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,543.9 ps (port 2), +19.3 ps (port 4)
+     - +1,431.8 ps (port 4), +19.7 ps (ports 3 and 4)
    * - XGMII receive clock (6,400 ps), setup WC, hold BC
-     - +1,479.6 ps, +17.8 ps
+     - +1,678.1 ps, +18.2 ps
    * - XGMII transmit clock (6,400 ps), setup WC, hold BC
-     - +1,343.3 ps, +18.8 ps
+     - +1,277.3 ps, +17.6 ps
 
-The worst core path at WC runs from the APB input ``pstrb[2]`` into a register of
-the register block's APB stage (``u_csr.u_apb.tport``). The worst hold end at BC is
-a bank address register of the buffer into the address pin of its macro
-(``u_bufmgr.u_ram.g_half[0].g_bank[6].bank_addr[8]``), the kind of path of the
-section Hold at the buffer's macro pins, with +9.7 ps.
-
-The top was first laid out one commit earlier, before the one-line change in
-forwarding, from a netlist of 481,059 cells, in 2,191 s of flow steps. That run passed the check too, with 676,579 cells after layout, the
-core clock at +28.1 ps setup at WC and +15.1 ps hold at BC, and every port clock met
-by more than 1,100 ps of setup and 15 ps of hold. Its worst core path ran from
-``paddr[3]`` into the read data register of the register block
-(``u_csr.u_apb.rdata_q[15]``) and carried nine hold buffers of 281 ps in all at the
-input. The hold repair puts them on the core inputs because their minimum delay of
-100 ps is counted from the clock source, while the registers see the latency of the
-clock tree. The sign-off report of that run was written again with the corrected
-slack reading (section Layout), which moved only the core clock setup figure at WC,
-from +386.9 ps to +28.1 ps, and left the routed netlist byte for byte as it was.
+The layout of release 1.1, before the fixes of this tree and with the receive inputs
+still timed with 400 to 500 ps of hold credit, had 652,840 cells and met the core
+clock by +94.2 ps at WC and hold by +9.7 ps at BC. The paths behind the worst core
+figures of this run were not read out.
 
 The whole-top attempts on release 1.0 are described below. Its fifth and last attempt
 failed the check on the router's own count of 14 V4 vias beside the pin access
@@ -1242,8 +1078,8 @@ Netlist checks
 The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
-that the flat netlist does not have. Every check below was run on the netlist of
-``make synth`` of this tree (482,363 cells).
+that the flat netlist does not have. Every check below was run on synthesis's netlist
+of the whole top of this tree (483,005 cells), the one that ``make pnr-top`` laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1253,13 +1089,13 @@ that the flat netlist does not have. Every check below was run on the netlist of
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed in about 7 minutes, 359 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops (release 1.0: 358 frames, 2 ns)
+     - passed, 359 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
    * - start from unknown state, all resets low for 64 core cycles, then every control output and the XGMII transmit pins checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
-     - passed on the netlist of this tree, 75,188 checks, every control output and XGMII transmit pin known after reset (release 1.0, without the XGMII pins: 70,500 checks)
+     - passed, 75,188 checks, every control output and XGMII transmit pin known after reset
    * - synthesis's netlist against the RTL, after four rounds of every clock
      - ``make equiv-top EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
-     - proved on this tree (exit 0) in 5.2 minutes on three threads. Release 1.0 gave no answer in two runs in reset mode
+     - proved (exit 0) in about 8 minutes on three threads beside other jobs. Release 1.0 gave no answer in two runs in reset mode
    * - the routed netlist of ``make pnr-top`` against the RTL, after four rounds of every clock
      - ``make equiv-top``
      - proved on this tree (exit 0) in 4.7 minutes on three threads
