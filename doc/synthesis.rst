@@ -1098,7 +1098,7 @@ of the whole top of this tree (483,005 cells), the one that ``make pnr-top`` lai
      - proved (exit 0) in about 8 minutes on three threads beside other jobs. Release 1.0 gave no answer in two runs in reset mode
    * - the routed netlist of ``make pnr-top`` against the RTL, after four rounds of every clock
      - ``make equiv-top``
-     - proved on this tree (exit 0) in 4.7 minutes on three threads
+     - proved (exit 0) in about 11 minutes on four threads with a memory limit of 16 GB (``EQUIV_MEMORY_GB=16``). A first run with three threads and the default limit of 8 GB, beside other layouts and simulations, ended without an answer (exit 2), its report saying that time or memory ran short while the designs were read
 
 Equivalence
 ~~~~~~~~~~~
