@@ -967,7 +967,7 @@ These tests run port 4 on the XGMII at 10 Gb/s. Expected frames come from the fo
      - DR16
    * - ``xg_reset_rx``
      - 1
-     - A local fault is cleared by a receive reset before 128 quiet columns have passed. ``XG_STATUS.RX_IN_RESET`` shows a long reset. A reset 400 bytes into a frame, with the rest arriving after it, and one in the last frame of a stream, followed by a Start in the first cycle after it. The cut frames reach no port and count ``ERRORED``, the first frame after the reset is taken whole or not at all, and every other frame arrives.
+     - A local fault is cleared by a receive reset before 128 quiet columns have passed. ``XG_STATUS.RX_IN_RESET`` shows a long reset. A reset 400 bytes into a frame of 650 to 900 bytes, with the rest arriving after it, so that the next frame starts after the flush, and one in the last frame of a stream, followed by a Start in the first cycle after it. The cut frames reach no port and count ``ERRORED``, the first frame after the reset is taken whole or not at all, and every other frame arrives.
      - XGMII receive reset, link fault
    * - ``xg_reset_tx``
      - 1

@@ -562,9 +562,11 @@ task automatic test_xg_reset_rx();
   host.clear();
   read_counters(0, XGMII_PORT, earlier);
   base = xphy.sent_count;
+  // The rest of a frame cut 400 bytes in lasts at least 250 bytes, so the next frame starts
+  // after the FIFO flush that follows the reset (at most 13 receive and 13 core cycles).
   for (int i = 0; i < 16; i++) begin
     rsp_frame frame = data_frame(NODE_ADDR, XG_SAN_BASE + 48'(i % XG_SANS),
-                                 $urandom_range(500, 900));
+                                 $urandom_range(650, 900));
     xphy.send(frame);
     stream.push_back(frame);
   end
