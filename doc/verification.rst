@@ -1547,6 +1547,8 @@ A row keeps the test that the draw gave it, and the table is never edited by han
 
 Row 63 changes no output of the switch. Its fault gives supervision frames a receive time of zero, which only the transparent clock (for PTP event frames) and the host (for frames delivered to it) would read, and a node's own supervision frames are neither. The test catches it at the host adapter's output, whose receive time the host design note specifies.
 
+With the fixes of the faults of release 1.1, ``make mutants-relocate`` followed eleven rows whose lines moved (rows 4, 6, 7, 8, 11, 12, 33, 38, 61, 62 and 63), and ``make mutants ONLY="4 6 7 8 11 12 33 38 61 62 63" NPROC=2`` killed all eleven on their drawn tests. Row 34 left the table, because its line (the best-master accept rule ``assign accept = announce && (tokens[port] != '0);``) is gone. No rows were drawn for the changed lines.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -2476,6 +2478,8 @@ Time and plan
 The first ``.ci/run`` with the CI forms, on a clean clone of this tree with an empty HOME and no other load on the developers' machine, passed in 1,407 s (23 min 27 s). Lint and synthesis lint took about 19 s, and the runner 1,388 s on eight slots for the 129 tests and the four steps: the proofs 166 s, the servo model 3 s, the coverage subset 707 s and the mutants 563 s. The plan below, made before that run from processor times on a loaded machine, was about 540 s high. ``dv/tests/test_durations.txt`` is now written from this run. The next ``.ci/run``, with the durations table of that run, passed in 1,298 s, with the runner at 1,280 s (the coverage subset 663 s, the mutants 508 s and the proofs 165 s). The ``.ci/run`` of this tree, with the deeper forwarding proofs and ``bmc_gm_id_commit``, passed in 1,355 s (22 min 35 s) on a clean clone with an empty HOME, while a full coverage run held three more cores for its first 15 minutes. The runner took 1,332 s on eight slots for the 130 tests and the four steps: the proofs 161 s, the servo model 3 s, the coverage subset 775 s and the mutants 715 s.
 
 The ``.ci/run`` of the tree with the 10 Gb/s interlink passed in 1,392 s (23 min 12 s) on a clean clone with an empty HOME, while an equivalence check of the layout held one or two more cores. The runner took 1,372 s on eight slots for the 150 tests (19 unit testbenches and 131 top-level tests) and the four steps: 20 of 20 proofs in 155 s, the servo model, the coverage subset at 97.8 % of lines and 97.5 % of branches, and 72 of the 74 enabled mutant rows killed or proved with the 2 waived rows surviving, in 741 s. ``dv/tests/test_durations.txt`` is now written from this run. The ``.ci/run`` with that table, on the commit whose later changes touch documents only, passed in 1,407 s (23 min 27 s) while the whole top was laid out beside it, the runner at 1,392 s with 154 of 154 jobs.
+
+The ``.ci/run`` of release 1.1.1, with the fixes of the faults of release 1.1 and their tests, passed in 1,343 s (22 min 23 s) on a clean clone with an empty HOME. The runner took 1,329 s on eight slots for the 161 tests (20 unit testbenches and 141 top-level tests) and the four steps: 20 of 20 proofs in 156 s, the servo model, the coverage subset at 97.7 % of lines and 97.8 % of branches in 621 s, and 71 of the 73 enabled mutant rows killed or proved with the 2 waived rows surviving, in 661 s. Two runs before it failed the coverage step alone: the Verilator build refused a function of the transmit reset tests that called a task, and then ``xg_reset_rx`` lost a frame that began inside the longer FIFO flush after a receive reset, which the specification allows. Both were mended in the testbench. ``dv/tests/test_durations.txt`` was not written again.
 
 Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
 
