@@ -73,7 +73,7 @@ Init phase
   After core reset the core runs an init phase that threads the buffer's free list and the queue pool and clears the duplicate table. It ends at most 4,352 core cycles after ``rst_n`` rises and is seen as ``STATUS.INIT_DONE``. Until it ends ``s_axis_tready`` is low and no GMII port takes a frame. Register accesses are served during the init phase, so ``pready`` answers from the first access after reset.
 
 Port receive reset
-  A frame being received is cut. When its first word has already crossed into the core, the frame is delivered to the core as errored, counted in ``ERRORED`` and never sent store-and-forward, and a cut-through copy already leaving another port ends with a bad FCS. A frame whose first word has not crossed yet is lost whole and counted in ``RX_RESET_LOST``, and so are whole frames still in the port FIFO. With a core that keeps up, this happens when the reset falls within about 100 ns after the SFD. A frame whose reset is first sampled at the receive clock edge right after its SFD edge is ignored and counted nowhere, and so is a frame whose preamble begins during the reset or the flush. The port takes no frame while its receive domain or the core is in reset, and starts again only at a preamble that begins after both are out of reset and the port FIFO has finished its flush (at most 13 receive clock cycles plus 13 core clock cycles).
+  A frame being received is cut. When its first word has already crossed into the core, the frame is delivered to the core as errored, counted in ``ERRORED`` and never sent store-and-forward, and a cut-through copy already leaving another port ends with a bad FCS. A frame whose first word has not crossed yet is lost whole and counted in ``RX_RESET_LOST``, and so are whole frames still in the port FIFO. With a core that keeps up, this happens when the reset falls within about 100 ns after the SFD. A frame whose reset is first sampled at the receive clock edge right after its SFD edge is ignored and counted nowhere, and so is a frame whose preamble begins during the reset or whose SFD is sampled during the flush. The port takes no frame while its receive domain or the core is in reset, and starts again with a frame whose preamble begins after both are out of reset and whose SFD comes after the port FIFO has finished its flush (at most 13 receive clock cycles plus 13 core clock cycles after the reset ends).
 
 Port transmit reset
   ``gmii_tx_en`` and ``gmii_tx_er`` are low. A frame being transmitted is cut, and the port's reader still reads the rest of it from the buffer (one word per slot, 40 ns) and drops it. While the transmit domain is in reset, frames queued for the port are then taken from the queue and discarded, so the buffer never fills behind a port in reset. A frame still at the head of its queue when the reset ends is sent. The first frame started after the reset ends is sent whole. On a GMII port the core takes frames again once it has seen the end of the reset and the transmit FIFO has flushed, at most 13 ``gmii_tx_clk`` cycles plus 13 core cycles after the reset ends (the first rising edge of ``gmii_tx_clk`` at which ``gmii_tx_rst_n`` is high). A frame queued for the port after the reset ends therefore starts on the wire at most that much later than on an idle port that was not reset, unless the port is still dropping a frame that it had started before the core saw the end of the reset (the frame cut on the wire, or one whose first word reached it during the reset).

@@ -26,7 +26,7 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - A frame whose receive reset is first sampled at the receive clock edge right after its SFD edge, or whose preamble begins during a receive reset or the flush after it, is ignored and counted nowhere.
+   * - A frame whose receive reset is first sampled at the receive clock edge right after its SFD edge, or whose preamble begins during a receive reset or whose SFD is sampled during the flush after it, is ignored and counted nowhere.
      - The receiver has not started the frame, so the core never learns of it. Frames lost later in their first 100 ns count ``RX_RESET_LOST``.
    * - A source learned while all four ways of its set are taken is not stored, so its frames are not removed as originator's and unicasts to it go on round the ring.
      - Live entries are never evicted. ``PROXY_OVERFLOW`` counts the case. The duplicate table still stops the frames the RedBox sent from being sent twice out of a port.
