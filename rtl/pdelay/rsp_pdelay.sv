@@ -88,6 +88,7 @@ module rsp_pdelay
   logic     [NUM_GMII-1:0][        63:0] req_clock;
   logic     [NUM_GMII-1:0][        63:0] resp_clock;
   logic     [NUM_GMII-1:0]               commit;  // a good sample enters the filter
+  logic     [NUM_GMII-1:0]               miss;  // an exchange is counted missed
   logic     [NUM_GMII-1:0]               req_start;
   logic     [NUM_GMII-1:0]               resp_start;
   logic     [NUM_GMII-1:0]               req_done;
@@ -171,6 +172,7 @@ module rsp_pdelay
     logic      [PORT_ID_W-1:0] resp_src;  // sender of the exchange's first Pdelay_Resp
     logic                      resp_seen;
     logic                      multi;  // a second matching Pdelay_Resp came
+    logic                      counted;  // the exchange in progress has counted its miss
     logic                      enabled;
     logic                      open;  // an exchange waits for something
     logic                      live;  // an exchange has not ended yet
@@ -195,7 +197,6 @@ module rsp_pdelay
     logic                      close_good;
     logic                      close_miss;
     logic                      go_late;
-    logic                      miss;
     logic      [ SAMPLE_W-1:0] commit_sample;
     logic      [ SAMPLE_W-1:0] commit_filt;
     logic      [    MissW-1:0] miss_run;
@@ -329,13 +330,15 @@ module rsp_pdelay
     // does not move in between, because a port commits one sample per exchange.
     // The result of an exchange lost to a receive reset is dropped, also when it
     // comes back after the tick, so the exchange counts one miss and no sample.
+    // An exchange whose refused sample has counted its miss is not counted again
+    // at the tick, whatever happens to it after the refusal.
     assign wb_here = wb_valid && (wb_port == port_t'(p));
     assign wb_use = wb_here && enabled && !discard && (late || (state != EX_LOST));
     assign wb_now = wb_use && !late;
     assign wb_late = wb_use && late;
     assign result_ok = held || (wb_now && wb_ok);
     assign close_good = tick && enabled && (state == EX_DONE) && !multi && result_ok;
-    assign close_miss = tick && enabled &&
+    assign close_miss = tick && enabled && !counted &&
         ((open && !issue[p]) || (state == EX_LOST) || ((state == EX_DONE) && multi && result_ok));
     assign go_late = tick && enabled && (((state == EX_DONE) && in_calc && !wb_here) || issue[p]);
 
@@ -355,23 +358,27 @@ module rsp_pdelay
       if (!rst_n) begin
         resp_seen  <= 1'b0;
         multi      <= 1'b0;
+        counted    <= 1'b0;
         held       <= 1'b0;
         late       <= 1'b0;
         late_multi <= 1'b0;
       end else if (!enabled) begin
         resp_seen <= 1'b0;
         multi     <= 1'b0;
+        counted   <= 1'b0;
         held      <= 1'b0;
         late      <= 1'b0;
       end else if (tick) begin
         resp_seen  <= 1'b0;
         multi      <= 1'b0;
+        counted    <= 1'b0;
         held       <= 1'b0;
         late       <= go_late;
         late_multi <= multi;
       end else begin
         if (resp_in) resp_seen <= 1'b1;
         if (second) multi <= 1'b1;
+        if (wb_now && !wb_ok) counted <= 1'b1;
         if (wb_now && wb_ok) held <= 1'b1;
         if (wb_here) late <= 1'b0;
       end
@@ -388,7 +395,7 @@ module rsp_pdelay
     assign commit[p] = close_good || (wb_late && wb_ok && !late_multi);
     assign commit_sample = held ? held_sample : wb_sample;
     assign commit_filt = held ? held_filt : wb_filt;
-    assign miss = close_miss || (wb_now && !wb_ok) || (wb_late && (!wb_ok || late_multi));
+    assign miss[p] = close_miss || (wb_now && !wb_ok) || (wb_late && (!wb_ok || late_multi));
     assign limit = (pcfg.lost_limit == '0) ? MissW'(1) : pcfg.lost_limit;
     assign miss_next = (&miss_run) ? miss_run : miss_run + 1'b1;
 
@@ -406,7 +413,7 @@ module rsp_pdelay
         miss_run <= '0;
         filt[p]  <= commit_filt;
         sample   <= commit_sample;
-      end else if (miss) begin
+      end else if (miss[p]) begin
         miss_run <= miss_next;
         if (miss_next >= limit) begin
           valid[p] <= 1'b0;
@@ -416,45 +423,45 @@ module rsp_pdelay
 
     // Counters
     rsp_event_counter u_req_sent (
-        .clk     (clk),
-        .rst_n   (rst_n),
+        .clk      (clk),
+        .rst_n    (rst_n),
         .increment(req_done[p]),
-        .value   (count_req_sent)
+        .value    (count_req_sent)
     );
 
     rsp_event_counter u_resp_rcvd (
-        .clk     (clk),
-        .rst_n   (rst_n),
+        .clk      (clk),
+        .rst_n    (rst_n),
         .increment(resp_in),
-        .value   (count_resp_rcvd)
+        .value    (count_resp_rcvd)
     );
 
     rsp_event_counter u_resp_missed (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .increment(miss),
-        .value   (count_resp_missed)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .increment(miss[p]),
+        .value    (count_resp_missed)
     );
 
     rsp_event_counter u_two_step (
-        .clk     (clk),
-        .rst_n   (rst_n),
+        .clk      (clk),
+        .rst_n    (rst_n),
         .increment(resp_in && rec[p].two_step),
-        .value   (count_two_step)
+        .value    (count_two_step)
     );
 
     rsp_event_counter u_resp_sent (
-        .clk     (clk),
-        .rst_n   (rst_n),
+        .clk      (clk),
+        .rst_n    (rst_n),
         .increment(resp_done[p]),
-        .value   (count_resp_sent)
+        .value    (count_resp_sent)
     );
 
     rsp_event_counter u_multi (
-        .clk     (clk),
-        .rst_n   (rst_n),
+        .clk      (clk),
+        .rst_n    (rst_n),
         .increment(second),
-        .value   (count_multi)
+        .value    (count_multi)
     );
 
     assign psts.port[p] = '{

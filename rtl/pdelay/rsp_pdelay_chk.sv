@@ -13,9 +13,11 @@ module rsp_pdelay_chk
     input logic                    gen_ts_valid,
     input ts_t                     gen_ts,
     input logic    [NUM_PORTS-1:0] ptp_ready,
+    input logic                    tick,
     input logic    [ NUM_GMII-1:0] issue,
     input logic    [ NUM_GMII-1:0] valid,
     input logic    [ NUM_GMII-1:0] commit,
+    input logic    [ NUM_GMII-1:0] miss,
     input logic                    wb_valid,
     input port_t                   wb_port,
     input logic                    wb_ok
@@ -84,6 +86,47 @@ module rsp_pdelay_chk
     a_commit_good :
     assert property (@(posedge clk) disable iff (!rst_n)
         commit[p] && wb_valid && wb_port == port_t'(p) |-> wb_ok);
+
+    // An exchange runs from one tick to the next, and its pipeline result may come back
+    // after the tick that closed it. It counts at most one miss, so PD_RESP_MISSED and the
+    // missed-in-a-row count move at most once per exchange.
+    logic in_pipe;  // a sample of the port is in the pipeline
+    logic late;  // that sample was issued in the exchange closed at the last tick
+    logic now_missed;  // the exchange in progress has counted a miss
+    logic late_missed;  // the exchange closed at the last tick has counted a miss
+    logic wb_here;
+    logic miss_late;  // the miss of a late result
+    logic miss_now;
+
+    assign wb_here   = wb_valid && (wb_port == port_t'(p));
+    assign miss_late = miss[p] && wb_here && late;
+    assign miss_now  = miss[p] && !miss_late;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_pipe     <= 1'b0;
+        late        <= 1'b0;
+        now_missed  <= 1'b0;
+        late_missed <= 1'b0;
+      end else begin
+        in_pipe <= issue[p] || (in_pipe && !wb_here);
+        if (tick) begin
+          late        <= issue[p] || (in_pipe && !wb_here);
+          now_missed  <= 1'b0;
+          late_missed <= now_missed || miss_now;
+        end else begin
+          if (wb_here) late <= 1'b0;
+          if (miss_now) now_missed <= 1'b1;
+          if (miss_late) late_missed <= 1'b1;
+        end
+      end
+    end
+
+    a_one_miss :
+    assert property (@(posedge clk) disable iff (!rst_n) miss_now |-> !now_missed);
+
+    a_one_late_miss :
+    assert property (@(posedge clk) disable iff (!rst_n) miss_late |-> !late_missed);
   end
 
 endmodule
@@ -99,9 +142,11 @@ bind rsp_pdelay rsp_pdelay_chk u_pdelay_chk (
     .gen_ts_valid(gen_ts_o.valid),
     .gen_ts      (gen_ts_o.ts),
     .ptp_ready   (ptp_ready),
+    .tick        (tick),
     .issue       (issue),
     .valid       (valid),
     .commit      (commit),
+    .miss        (miss),
     .wb_valid    (wb_valid),
     .wb_port     (wb_port),
     .wb_ok       (wb_ok)
