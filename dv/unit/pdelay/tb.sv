@@ -34,11 +34,34 @@ module tb;
     EX_TURN_WIDE    // turnaround beyond 48 bits signed
   } ex_kind_e;
 
+  // Directed exchanges on one port, in which a refused sample, a receive reset, a second
+  // Pdelay_Resp, a late result and the tick come in a chosen order
+  typedef enum {
+    D_GOOD,                  // a good sample
+    D_REFUSE,                // a refused sample
+    D_REFUSE_RESET,          // refused sample, then a receive reset
+    D_REFUSE_WITH_RESET,     // receive reset from the cycle the refused result comes back
+    D_REFUSE_DUP_RESET,      // refused sample, a second Pdelay_Resp, then a receive reset
+    D_RESET_REFUSE,          // receive reset while the refused sample is in the pipeline
+    D_REFUSE_AT_TICK,        // refused result in the tick cycle
+    D_REFUSE_AT_TICK_RESET,  // the same, with a receive reset from the tick into the next exchange
+    D_RESET_LATE,            // receive reset before the tick, good result after it
+    D_LATE_REFUSE_RESET,     // refused result after the tick, then a reset in the next exchange
+    D_RESET_LATE_REFUSE,     // reset in the next exchange, then the refused result after the tick
+    D_RESET_LATE_GOOD,       // reset in the next exchange, then the good result after the tick
+    D_REFUSE_TOGGLE_RESET,   // refused sample, ENABLE cleared and set again, then a reset
+    D_LOST                   // a reset that the case before put here comes ahead of the response
+  } dcase_e;
+
   typedef struct {
     ex_kind_e    kind;
+    string       name;        // the directed case, or the kind
     logic [15:0] seq;
     bit          good;
     bit          aborted;     // ENABLE cleared during the exchange
+    bit          refused_first;  // response and refused result came before ENABLE was cleared
+    longint      plan_wb;     // cycle of the directed sample's pipeline result, or -1
+    bit          refused;     // the directed sample is out of range
     int          sample;
     int          shift;
     int          limit;
@@ -184,6 +207,23 @@ module tb;
   logic [3:0] reset_msg   [NUM_GMII];
   logic [15:0] reset_seq  [NUM_GMII];
 
+  // Directed exchanges run on one port. A transmit time given in cycle c makes t1 valid,
+  // the sample is issued in cycle c + 1 and its pipeline result comes back CalcLatency
+  // cycles after that; the unit acts on the inputs of a cycle in that cycle.
+  localparam int CalcLatency = 8;
+  localparam int DirPort = 2;
+  bit directed = 0;
+  dcase_e dir_q[NUM_GMII][$];
+  longint last_tick = 0;  // cycle of the unit's last tick
+  bit wb_ok_at[longint];  // pipeline results of DirPort, by cycle
+  longint toggle_from[NUM_GMII];  // ENABLE cleared in this cycle
+  longint toggle_until[NUM_GMII];  // and set again in this one
+
+  always @(posedge clk) begin
+    if (u_dut.tick) last_tick = cycle;
+    if (u_dut.wb_valid && u_dut.wb_port == port_t'(DirPort)) wb_ok_at[cycle] = u_dut.wb_ok;
+  end
+
   function automatic void schedule_rec(input int port, input longint due, input ptp_rec_t rec);
     sched_rec_t item;
     int at;
@@ -236,10 +276,12 @@ module tb;
   logic [15:0] m_seq         [NUM_GMII];
   bit          ex_open       [NUM_GMII];
   exchange_t   ex_cur        [NUM_GMII];
+  exchange_t   ex_closed     [NUM_GMII];
   answer_t     answers       [NUM_GMII][$];
   bit          answer_wait   [NUM_GMII];
   int          kind_seen     [ex_kind_e];
   int          good_seen = 0;
+  int          dir_exchanges = 0;
   int          invalid_seen = 0;
 
   function automatic void close_exchange(input int port);
@@ -247,7 +289,14 @@ module tb;
     if (!ex_open[port]) return;
     ex = ex_cur[port];
     ex_open[port] = 0;
-    if (ex.aborted) return;
+    ex_closed[port] = ex;
+    if (ex.aborted) begin
+      if (ex.refused_first) begin
+        m_resp_rcvd[port]++;
+        m_missed[port]++;
+      end
+      return;
+    end
     if (ex.counts_resp) m_resp_rcvd[port]++;
     if (ex.kind == EX_DUPLICATE) m_multi[port]++;
     if (ex.counts_resp && ex.two_step) m_two_step[port]++;
@@ -367,10 +416,15 @@ module tb;
     ptp_rec_t r;
     int flip;
 
+    if (dir_q[port].size() != 0) begin
+      start_directed(port, seq, dir_q[port].pop_front());
+      return;
+    end
     kind = draw_kind();
     kind_seen[kind]++;
-    ex = '{kind: kind, seq: seq, good: 0, aborted: 0, sample: 0, shift: cur_shift,
-           limit: cur_limit, counts_resp: 0, two_step: 0};
+    ex = '{kind: kind, name: kind.name(), seq: seq, good: 0, aborted: 0, refused_first: 0,
+           plan_wb: -1, refused: 0, sample: 0, shift: cur_shift, limit: cur_limit,
+           counts_resp: 0, two_step: 0};
 
     // Times: t1 anywhere, sometimes just below the 48-bit wrap
     t1 = ($urandom_range(9) == 0) ? 48'(Wrap48 - longint'($urandom_range(1 << 24))) :
@@ -515,6 +569,102 @@ module tb;
     schedule_rec(port, cycle + $urandom_range(1, 40), r);
   endfunction
 
+  // A directed exchange: a one-step response 100 cycles after the request, t1 timed so that
+  // the sample is issued early or just before the next tick, and the receive reset, the second
+  // response or the ENABLE toggle timed from that.
+  function automatic void start_directed(input int port, input logic [15:0] seq, input dcase_e dc);
+    exchange_t ex;
+    logic [47:0] t1;
+    longint twice;
+    logic [63:0] corr;
+    longint next_tick;
+    longint issue_at;
+    longint resp_due;
+    longint reset_at;
+    ptp_rec_t r;
+
+    next_tick = last_tick + IntervalCycles;
+    ex = '{
+        kind: EX_ONE_STEP,
+        name: dc.name(),
+        seq: seq,
+        good: 0,
+        aborted: 0,
+        refused_first: 0,
+        plan_wb: -1,
+        refused: 0,
+        sample : 0,
+        shift: cur_shift,
+        limit: cur_limit,
+        counts_resp: 1,
+        two_step: 0
+    };
+    ex.refused = !(dc inside {D_GOOD, D_RESET_LATE, D_RESET_LATE_GOOD, D_LOST});
+    // A reset in the next exchange leaves this one good.
+    ex.good = dc inside {D_GOOD, D_RESET_LATE_GOOD};
+    // A response after the reset is not taken.
+    ex.counts_resp = (dc != D_LOST);
+    if (dc == D_REFUSE_DUP_RESET) ex.kind = EX_DUPLICATE;
+
+    t1 = {$urandom, 16'($urandom)};
+    if (ex.refused) begin
+      twice = $urandom_range(1) ? (64'sd4294967296 + rand_signed(0, 1 << 30)) :
+          (-64'sd4294967297 - rand_signed(0, 1 << 30));
+    end else begin
+      twice = rand_signed(-(64'sd1 << 20), 64'sd1 << 28);
+    end
+    corr = 64'(rand_signed(0, 64'sd1 << 40));
+    ex.sample = int'(twice >>> 1);
+
+    resp_due = cycle + 100;
+    if (dc == D_LOST && resp_due < reset_until[port] + 50) resp_due = reset_until[port] + 50;
+    case (dc)
+      D_REFUSE_AT_TICK, D_REFUSE_AT_TICK_RESET: issue_at = next_tick - CalcLatency;
+      D_RESET_LATE, D_LATE_REFUSE_RESET, D_RESET_LATE_REFUSE, D_RESET_LATE_GOOD:
+      issue_at = next_tick - 3;
+      default: issue_at = cycle + 400;
+    endcase
+    schedule_t1(port, issue_at - 1, t1);
+    if (dc != D_LOST) ex.plan_wb = issue_at + CalcLatency;
+
+    r = base_rec(port, PTP_PDELAY_RESP);
+    r.seq_id = seq;
+    r.req_port_id = identity(ex_clock[port], port);
+    r.correction = corr;
+    r.rx_ts.res[47:0] = 48'(longint'(t1) + twice + longint'(corr));
+    schedule_rec(port, resp_due, r);
+    if (dc == D_REFUSE_DUP_RESET) begin
+      r.src_port_id = ~r.src_port_id;
+      r.correction  = corr + 64'd65536;
+      schedule_rec(port, ex.plan_wb + 20, r);
+    end
+
+    case (dc)
+      D_REFUSE_RESET: reset_at = ex.plan_wb + 1000;
+      D_REFUSE_WITH_RESET: reset_at = ex.plan_wb;
+      D_REFUSE_DUP_RESET: reset_at = ex.plan_wb + 600;
+      D_RESET_REFUSE: reset_at = issue_at + 3;
+      D_REFUSE_AT_TICK_RESET: reset_at = next_tick;
+      D_RESET_LATE: reset_at = next_tick - 2;
+      D_LATE_REFUSE_RESET: reset_at = next_tick + 100;
+      D_RESET_LATE_REFUSE, D_RESET_LATE_GOOD: reset_at = next_tick + 1;
+      D_REFUSE_TOGGLE_RESET: reset_at = ex.plan_wb + 200;
+      default: reset_at = -1;
+    endcase
+    if (reset_at >= 0) begin
+      reset_from[port]  = reset_at;
+      reset_until[port] = reset_at + ((dc == D_RESET_LATE) ? 2 : 8);
+    end
+    if (dc == D_REFUSE_TOGGLE_RESET) begin
+      toggle_from[port]  = ex.plan_wb + 50;
+      toggle_until[port] = ex.plan_wb + 60;
+      ex.refused_first   = 1;
+    end
+
+    ex_cur[port]  = ex;
+    ex_open[port] = 1;
+  endfunction
+
   // PEER REQUESTS
   int answer_percent_x10 = 3;  // chance per port and cycle, in tenths of a percent
 
@@ -588,7 +738,8 @@ module tb;
           send_late(frame_port, ex_cur[frame_port]);
         end
         close_exchange(frame_port);
-        compare_port(frame_port, "at request");
+        // Directed exchanges are compared later, once a late result is back.
+        if (!directed) compare_port(frame_port, "at request");
       end
     end
 
@@ -697,6 +848,16 @@ module tb;
           void'(t1_q[p].pop_front());
         end
         rx_in_reset[p] = (cycle >= reset_from[p]) && (cycle < reset_until[p]);
+        if (cycle == toggle_from[p]) begin
+          pcfg.enable[p] = 1'b0;
+          ex_cur[p].aborted = 1;
+          m_valid[p] = 0;
+          m_miss_run[p] = 0;
+        end
+        if (cycle == toggle_until[p]) begin
+          check(!psts.valid[p], $sformatf("port %0d invalid while disabled", p));
+          pcfg.enable[p] = 1'b1;
+        end
       end
 
       #0.75;
@@ -734,6 +895,8 @@ module tb;
       reset_from[p] = -1;
       reset_until[p] = -1;
       reset_armed[p] = 0;
+      toggle_from[p] = -1;
+      toggle_until[p] = -1;
       id_change_due[p] = -1;
       m_multi[p] = 0;
       last_resp_eof[p] = 0;
@@ -786,6 +949,62 @@ module tb;
       check(psts.port[p].req_sent == m_req_sent[p], $sformatf("port %0d requests at the end", p));
       check(!psts.valid[p], $sformatf("port %0d invalid once disabled", p));
     end
+
+    // Directed orders on one port with PD_LOST_LIMIT 2, each case between good exchanges, so
+    // that a second miss counted for one exchange also clears the valid flag. Every exchange
+    // is compared 50 cycles after the tick that closes it, once a late result is back.
+    repeat (3 * IntervalCycles) @(negedge clk);  // the random exchanges' events are over
+    // The exchange in flight when ENABLE was cleared may have counted its response or a
+    // refusal, so the model takes those counters from the unit.
+    reset_armed[DirPort] = 0;
+    ex_open[DirPort] = 0;
+    m_resp_rcvd[DirPort] = psts.port[DirPort].resp_rcvd;
+    m_two_step[DirPort] = psts.port[DirPort].two_step;
+    m_multi[DirPort] = psts.port[DirPort].multi_resp;
+    m_missed[DirPort] = psts.port[DirPort].resp_missed;
+    m_valid[DirPort] = 0;
+    m_miss_run[DirPort] = 0;
+    cur_limit = 2;
+    pcfg.lost_limit = 8'(cur_limit);
+    directed = 1;
+    dir_q[DirPort] = {D_GOOD, D_GOOD};
+    for (int c = int'(D_REFUSE); c < int'(D_LOST); c++) begin
+      dir_q[DirPort].push_back(dcase_e'(c));
+      if (dcase_e'(c) inside {D_REFUSE_AT_TICK_RESET, D_LATE_REFUSE_RESET, D_RESET_LATE_REFUSE,
+                              D_RESET_LATE_GOOD}) begin
+        dir_q[DirPort].push_back(D_LOST);
+      end
+      dir_q[DirPort].push_back(D_GOOD);
+    end
+    dir_exchanges = dir_q[DirPort].size();
+    dir_q[DirPort].push_back(D_GOOD);  // started at the last tick, ended by ENABLE
+    pcfg.enable[DirPort] = 1'b1;
+    repeat (dir_exchanges + 1) begin
+      longint t;
+      exchange_t ex;
+      bit as_planned;
+      t = last_tick;
+      do @(negedge clk); while (last_tick == t);
+      while (cycle < last_tick + 50) @(negedge clk);
+      compare_port(DirPort, $sformatf("after %s", ex_closed[DirPort].name));
+      ex = ex_closed[DirPort];
+      $display("pdelay: %s missed %0d, valid %0d", ex.name, psts.port[DirPort].resp_missed,
+               psts.valid[DirPort]);
+      if (ex.plan_wb >= 0) begin
+        as_planned = wb_ok_at.exists(ex.plan_wb) && wb_ok_at[ex.plan_wb] == !ex.refused;
+        check(as_planned, $sformatf(
+              "%s: result %s in cycle %0d as planned",
+              ex.name,
+              ex.refused ? "refused" : "good",
+              ex.plan_wb
+              ));
+      end
+    end
+    pcfg.enable[DirPort] = 1'b0;
+    ex_cur[DirPort].aborted = 1;
+    repeat (100) @(negedge clk);
+    check(!psts.valid[DirPort], "directed port invalid once disabled");
+
     check(good_seen > 100, $sformatf("%0d good samples", good_seen));
     check(invalid_seen > 3, $sformatf("%0d times a link delay became invalid", invalid_seen));
     check(id_changes > 10, $sformatf("%0d clock identity changes during an exchange", id_changes));
@@ -796,6 +1015,7 @@ module tb;
     $display("pdelay: %0d requests, %0d answers, %0d good samples, %0d invalidations",
              req_frames, resp_frames, good_seen, invalid_seen);
     $display("pdelay: %0d identity changes in flight", id_changes);
+    $display("pdelay: %0d directed exchanges on port %0d", dir_exchanges, DirPort);
     $display("pdelay: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("pdelay test failed");
     $finish;
