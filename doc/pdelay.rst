@@ -102,7 +102,7 @@ The identity is kept per exchange rather than read from ``clock_id``, so that a 
 
 A matching Pdelay_Resp after the first one of the same exchange, from any responder and in any state, marks the exchange as answered twice and counts ``PD_MULTI_RESP`` once. Such an exchange gives no sample. A good sample therefore waits in a per-port result register for the tick that ends its exchange, and only then enters the filter with ``PD_SAMPLE`` and the valid flag. A sample whose pipeline result comes back after that tick (it was issued within the pipeline depth of the tick) is committed when it arrives, unless the exchange was marked. The filter does not move between the issue of a sample and its commit, because a port commits at most one sample per exchange, so the filtered value that the pipeline read is still current.
 
-An exchange closed at a tick in any state but idle and done counts ``PD_RESP_MISSED``, and so does a done exchange that was answered twice. A sample that fails its range checks in the pipeline counts as missed when it comes back. The pipeline result of a lost exchange is dropped whenever it comes back, so a receive reset after the response costs the exchange its sample and counts one miss. Every missed exchange adds one to the port's missed-in-a-row count, and a committed sample clears it. When the count reaches ``PD_LOST_LIMIT`` (0 acts as 1), the port's link delay becomes invalid. At most one miss falls in a cycle, because the pipeline results of a port come back within 8 cycles of their issue and ticks are at least 400 cycles apart.
+An exchange closed at a tick in any state but idle and done counts ``PD_RESP_MISSED``, and so does a done exchange that was answered twice. A sample that fails its range checks in the pipeline counts as missed when it comes back. An exchange counts at most one miss: one whose refused sample has been counted is not counted again at the tick, whatever follows the refusal. The pipeline result of a lost exchange is dropped whenever it comes back, so a receive reset after the response costs the exchange its sample and counts one miss. Every missed exchange adds one to the port's missed-in-a-row count, and a committed sample clears it. When the count reaches ``PD_LOST_LIMIT`` (0 acts as 1), the port's link delay becomes invalid. At most one miss falls in a cycle, because the pipeline results of a port come back within 8 cycles of their issue and ticks are at least 400 cycles apart.
 
 Because every exchange ends at the next tick, a receive reset, a dropped frame or a lost event can cost at most the exchanges they touch, and the unit never waits for anything that may not come.
 
@@ -163,7 +163,7 @@ Registers
 Checks
 ------
 
-``rsp_pdelay_chk`` is bound to the unit. It checks the stream handshake on ``gen_o`` (words held while not taken, ``sof`` on the first and ``eof`` on the ninth word of every frame, no metadata word and no error), that ``gen_dest`` names a GMII port and stays stable with ``gen_ts_o`` during a frame, that ``ptp_ready`` is always high, that at most one port enters the pipeline per cycle and none twice within its depth, that a port's valid flag rises only with a committed sample, and that a sample is never committed in the cycle its port's pipeline result comes back refused.
+``rsp_pdelay_chk`` is bound to the unit. It checks the stream handshake on ``gen_o`` (words held while not taken, ``sof`` on the first and ``eof`` on the ninth word of every frame, no metadata word and no error), that ``gen_dest`` names a GMII port and stays stable with ``gen_ts_o`` during a frame, that ``ptp_ready`` is always high, that at most one port enters the pipeline per cycle and none twice within its depth, that a port's valid flag rises only with a committed sample, that a sample is never committed in the cycle its port's pipeline result comes back refused, and that an exchange counts at most one miss: a port counts at most one from one tick to the next (the closing tick included) for the exchange in progress, and the late result of the exchange closed at the last tick counts only if nothing was counted for that exchange.
 
 Verification
 ------------
@@ -172,15 +172,17 @@ The unit testbench (``dv/unit/pdelay``) plays the six classifiers, the rewriters
 
 The run starts with peer delay off for three intervals, then runs 90 intervals of 20 µs on all six ports: a third with 30 % faulty exchanges, a third with 70 %, and a third with port 3 taken out of service for five intervals and ``ENABLE`` cleared for a few cycles in 15 % of the exchanges. ``PD_FILTER.SHIFT`` and ``PD_LOST_LIMIT`` (0 to 4) change at random at interval starts. Peer requests arrive on every port throughout, and records of other ports and types are mixed in. Each exchange draws one of 18 peer behaviours: one-step, two-step (with seconds steps and borrows across the 32-bit halves), transmit time after the response, samples at both ends of the range, a new clock identity during the exchange (the same value on every port), a follow-up from another responder ahead of the right one (which is sometimes missing), and the faults a second Pdelay_Resp from another responder, no response, wrong sequenceId, wrong requestingPortIdentity, late response, missing or wrong follow-up, no transmit time, receive reset before the response, receive reset after the complete response (1 to 10 cycles or up to 2,000 cycles after its last record), sample out of range, two-step seconds of 2 or more or negative, and turnaround beyond 48 bits.
 
+The run ends with 30 directed exchanges on port 2 alone with ``PD_LOST_LIMIT`` 2, each case between good exchanges. The transmit time sets the cycle in which the sample is issued, so that a refused sample, a receive reset (before, in the same cycle as or after the refused result, from the tick cycle on, or in the next exchange), a second Pdelay_Resp, an ``ENABLE`` toggle, the tick and a result that comes back after the tick meet in a chosen order. The port is compared 50 cycles after each tick, once a late result is back.
+
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
    * - simulator (``make test-only ONLY=unit_pdelay``)
-     - 559,270 checks passed, no assertion failed; 577 requests, 12,936 answers, 288 good samples, 42 invalidations, 36 identity changes during an exchange
+     - 556,045 checks passed, no assertion failed; 608 requests, 12,819 answers, 300 good samples, 66 invalidations, 23 identity changes during an exchange
    * - Verilator (``make test-unit-verilator ONLY=unit_pdelay``)
-     - 557,508 checks passed, no assertion failed; 577 requests, 12,893 answers, 286 good samples, 68 invalidations, 27 identity changes during an exchange
+     - 559,086 checks passed, no assertion failed; 608 requests, 12,893 answers, 301 good samples, 71 invalidations, 27 identity changes during an exchange
 
 The two simulators draw different random values from the same seed, so their figures differ.
 
