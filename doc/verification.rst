@@ -772,7 +772,7 @@ These tests live in ``dv/tb/tests/step_tests.svh`` and ``dv/tb/tests/step_interl
 Peer delay tests
 ----------------
 
-These tests live in ``dv/tb/tests/pdelay_tests.svh``. Peer delay frames are checked on the wire by their own checks rather than by the board:
+These tests live in ``dv/tb/tests/pdelay_tests.svh``, and ``pdelay_miss_orders`` in ``dv/tb/tests/pdelay_miss_tests.svh``. Peer delay frames are checked on the wire by their own checks rather than by the board:
 
 - Every Pdelay_Req and Pdelay_Resp a port sends is compared byte for byte with the layout of the interface specification (correctionField and HSR tag taken from the frame), requests are numbered from 0, and every tagged one has the port's path identifier, the right LSDU size and a sequence number no other frame of the node used.
 - Every Pdelay_Req that reached an enabled port is answered once, with the request's sequenceId, domainNumber and sourcePortIdentity, and a correctionField that exceeds the request's by the turnaround between the two SFD edges within ±2.5 ns.
@@ -799,6 +799,10 @@ These tests live in ``dv/tb/tests/pdelay_tests.svh``. Peer delay frames are chec
      - 1
      - Port 2 measures a one-step peer that answers 1 µs after each request every 20 µs, over a cable of 23.5 ns, with a filter shift of 0. For one exchange the peer's cable is 323.5 ns, and the port's receive reset is held for 8 receive cycles 4 µs after that request, once its response is in. At the next tick ``PD_RESP_MISSED`` must move by one, and ``PD_SAMPLE``, ``PD_DELAY`` and the valid flag must keep the sample of the exchange before. A later exchange at 323.5 ns without a reset must show in ``PD_SAMPLE``, and move no miss.
      - Peer delay, Link delay (receive reset during an exchange)
+   * - ``pdelay_miss_orders``
+     - 1
+     - Port 2 measures a one-step peer every 20 µs over a cable of 23.5 ns, with ``PD_LOST_LIMIT`` 2 and a filter shift of 0. In five phases one exchange is missed for one or more causes in turn: (a) a sample refused at about 40 µs, a second responder's Pdelay_Resp and a receive reset, (b) a receive reset 1.5 µs after the request and a good answer at a cable of 323.5 ns 5 µs later, (c) a two-step answer whose Follow_Up puts the sample at about -40 µs, then a receive reset, (d) a refused sample and a receive reset in each of two exchanges in a row, (e) a refused sample alone. The test writes the answers that must give no sample, and the peer answers the rest. The counts are read after each refused sample, second response and receive reset of phases a, c, d and e, and in every phase after the closing tick and after the next good exchange. ``PD_RESP_MISSED`` must have moved by one for each missed exchange, from the refusal on, and the valid flag in ``PD_VALID`` and ``PORT_STATUS`` must stay set. In phase d the flag must fall with the second refused sample and not before, and the next good exchange must set it again. ``PD_MULTI_RESP`` moves by one in phase a and ``PD_TWO_STEP`` in phase c, and ``PD_SAMPLE`` and ``PD_DELAY`` stay within ±2.5 ns of 23.5 ns throughout.
+     - Peer delay, Link delay (missed exchanges)
    * - ``pdelay_ring``
      - 4
      - Every ring port of the ring of four measures its link, with cables of 1 to 200 ns and transmit clocks at ±100 ppm. The link delay is compared with the mean time between the timestamp points of the two nodes taken from the PHY monitors. No peer delay frame is forwarded or reaches a host, ``UNIQUE`` and ``DUPLICATE`` of the ring ports stay still, and the counters equal the totals on the wire since reset (the first requests may find the neighbour not yet enabled).

@@ -13,6 +13,7 @@
 `include "tests/step_tests.svh"
 `include "tests/tc_tests.svh"
 `include "tests/pdelay_tests.svh"
+`include "tests/pdelay_miss_tests.svh"
 `include "tests/review_tests.svh"
 `include "tests/dup_tests.svh"
 `include "tests/supervision_tests.svh"
@@ -141,6 +142,7 @@ function automatic bit select_test(string name);
     "pdelay_peers": rsp_tb_env::budget = 300_000;
     "pdelay_lost": rsp_tb_env::budget = 400_000;
     "pdelay_rx_reset_late": rsp_tb_env::budget = 300_000;
+    "pdelay_miss_orders": rsp_tb_env::budget = 250_000;
     "pdelay_ring": rsp_tb_env::budget = 300_000;
     "ptp_both_units": rsp_tb_env::budget = 300_000;
     "commit_every_rx_cycle": rsp_tb_env::budget = 4_000_000;
@@ -299,6 +301,7 @@ task automatic run_test(string name);
     "pdelay_peers": test_pdelay_peers();
     "pdelay_lost": test_pdelay_lost();
     "pdelay_rx_reset_late": test_pdelay_rx_reset_late();
+    "pdelay_miss_orders": test_pdelay_miss_orders();
     "pdelay_ring": test_pdelay_ring();
     "ptp_both_units": test_ptp_both_units();
     "commit_every_rx_cycle": test_commit_every_rx_cycle();
