@@ -803,6 +803,14 @@ These tests live in ``dv/tb/tests/pdelay_tests.svh``, and ``pdelay_miss_orders``
      - 1
      - Port 2 measures a one-step peer every 20 µs over a cable of 23.5 ns, with ``PD_LOST_LIMIT`` 2 and a filter shift of 0. In five phases one exchange is missed for one or more causes in turn: (a) a sample refused at about 40 µs, a second responder's Pdelay_Resp and a receive reset, (b) a receive reset 1.5 µs after the request and a good answer at a cable of 323.5 ns 5 µs later, (c) a two-step answer whose Follow_Up puts the sample at about -40 µs, then a receive reset, (d) a refused sample and a receive reset in each of two exchanges in a row, (e) a refused sample alone. The test writes the answers that must give no sample, and the peer answers the rest. The counts are read after each refused sample, second response and receive reset of phases a, c, d and e, and in every phase after the closing tick and after the next good exchange. ``PD_RESP_MISSED`` must have moved by one for each missed exchange, from the refusal on, and the valid flag in ``PD_VALID`` and ``PORT_STATUS`` must stay set. In phase d the flag must fall with the second refused sample and not before, and the next good exchange must set it again. ``PD_MULTI_RESP`` moves by one in phase a and ``PD_TWO_STEP`` in phase c, and ``PD_SAMPLE`` and ``PD_DELAY`` stay within ±2.5 ns of 23.5 ns throughout.
      - Peer delay, Link delay (missed exchanges)
+   * - ``pdelay_refused``
+     - 1
+     - Port 2 measures a one-step peer that answers 1 µs after each request every 20 µs, over a cable of 23.5 ns. With ``PD_LOST_LIMIT`` 2, one answer reports a turnaround 80 µs short, so its sample of about 40 µs is refused. ``PD_RESP_MISSED`` must have moved by one 3 µs after that request, and by one in all at the tick that ends the exchange, with the link delay still valid in ``PD_VALID`` and ``PORT_STATUS`` and neither ``PD_SAMPLE`` nor ``PD_DELAY`` touched. The next good exchange keeps it valid within ±2.5 ns of the cable.
+     - Peer delay, Link delay (refused sample)
+   * - ``pdelay_refused_reset``
+     - 1
+     - The exchange of ``pdelay_refused`` with the port's receive reset held for 8 receive cycles 4 µs after its request, once the refused sample has been counted. With ``PD_LOST_LIMIT`` 2 the exchange must count one miss and leave the link delay valid. With the reset value 3 the same exchange followed by two unanswered ones must leave it valid after the second miss and make it invalid at the tick that ends the third. Syncs from port 2 to port 3 must then gain ``LINK_DELAY`` (777 ns) beyond their residence time, within 5 ns, where Syncs sent while it was valid gained ``PD_DELAY``. The next good exchange makes it valid again.
+     - Peer delay, Link delay and Lost exchanges
    * - ``pdelay_ring``
      - 4
      - Every ring port of the ring of four measures its link, with cables of 1 to 200 ns and transmit clocks at ±100 ppm. The link delay is compared with the mean time between the timestamp points of the two nodes taken from the PHY monitors. No peer delay frame is forwarded or reaches a host, ``UNIQUE`` and ``DUPLICATE`` of the ring ports stay still, and the counters equal the totals on the wire since reset (the first requests may find the neighbour not yet enabled).
@@ -1119,7 +1127,7 @@ The evaluation code is compiled at ``-O1`` and the rest of the generated C++ at 
 Test subset
 ~~~~~~~~~~~
 
-``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 67 single-switch tests of the test list and every unit testbench. Twenty-three single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set``, ``servo_regs``, ``lsdu_cut_through``, ``tx_reset_sync``, ``tx_reset_sync_xg``, ``bmc_storm_live_gm``, ``bmc_bucket_resize``, ``bmc_bucket_rate``, ``bmc_reenable``, ``pdelay_rx_reset_late``, ``time_set_exact`` and ``time_seconds_wrap``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
+``make coverage`` runs the rows of ``dv/coverage/cov_tests.txt``, in the format of ``dv/tests/cases/top_tests.txt``: 67 single-switch tests of the test list and every unit testbench. Twenty-six single-switch tests joined the test list after the coverage list was made and are not in it (``reset_tx_count``, ``quadbox_return``, ``quadbox_park``, ``quadbox_host_both``, ``redbox_link_proxy``, ``redbox_link_tagged``, ``commit_tx_window``, ``tc_quadbox_check``, ``ptp_clock_id``, ``pdelay_two_responders``, ``servo_bad_origin``, ``servo_time_set``, ``servo_regs``, ``lsdu_cut_through``, ``tx_reset_sync``, ``tx_reset_sync_xg``, ``bmc_storm_live_gm``, ``bmc_bucket_resize``, ``bmc_bucket_rate``, ``bmc_reenable``, ``pdelay_rx_reset_late``, ``pdelay_refused``, ``pdelay_refused_reset``, ``pdelay_miss_orders``, ``time_set_exact`` and ``time_seconds_wrap``). A row ``unit_NAME`` runs the unit testbench ``dv/unit/NAME``. The tests of several switches are left out, so the top-level testbench is built once. ``make coverage COV_LIST=FILE`` measures another list, and the report names the list its figures come from.
 
 Three tests of the list were written for the cover points and the duplicate table (``dv/tb/tests/cov_tests.svh``, one switch each):
 

@@ -5,6 +5,8 @@
 //   peer.two_step                 answer with Pdelay_Resp and Pdelay_Resp_Follow_Up
 //   peer.with_tag, peer.path        send with an HSR tag of this path, as a ring node does
 //   peer.silent                   leave requests unanswered while set
+//   peer.turnaround_error         added to the turnaround written in the answer to each request
+//                                 seen while it is set, 0 for the true one
 //   peer.request_every            send a Pdelay_Req of its own this often, 0 for never
 //   peer.second_addr              address of a second responder on the same link
 //   peer.second_every             every this many requests (by sequenceId) the second responder
@@ -33,6 +35,7 @@ class rsp_ptp_peer;
   realtime request_every;
   realtime turnaround_low = 1us;
   realtime turnaround_high = 4us;
+  realtime turnaround_error;
   bit [47:0] second_addr = 48'h0015_4E00_0DDD;
   int second_every;
   int stray_follow_up_every;
@@ -117,7 +120,8 @@ class rsp_ptp_peer;
         end
         fork
           automatic rsp_model_frame request = frame;
-          answer(request);
+          automatic realtime error = turnaround_error;
+          answer(request, error);
         join_none
       end
       #50ns;
@@ -133,7 +137,7 @@ class rsp_ptp_peer;
     stamp = {base_seconds + 48'(ns / 1_000_000_000), 32'(ns % 1_000_000_000)};
   endfunction
 
-  task answer(rsp_model_frame request);
+  task answer(rsp_model_frame request, realtime error);
     rsp_tb_pkg::rsp_phy port_phy = phy();
     realtime t2 = request.sfd_time + cable;
     int unsigned wait_ps = $urandom_range(turnaround_high / 1ps, turnaround_low / 1ps);
@@ -165,7 +169,7 @@ class rsp_ptp_peer;
     t3 = sfd_at - cable;
 
     if (!two_step) begin
-      longint turnaround = longint'((t3 - t2) / 1ns * 65536.0);
+      longint turnaround = longint'((t3 - t2 + error) / 1ns * 65536.0);
       response = message(
           rsp_pkg::PTP_PDELAY_RESP,
           seq_id,
@@ -198,7 +202,7 @@ class rsp_ptp_peer;
       follow_up = message(
           rsp_pkg::PTP_PDELAY_RESP_FU,
           seq_id,
-          request.ptp_correction() + longint'(origin_fraction * 65536.0),
+          request.ptp_correction() + longint'((origin_fraction + error / 1ns) * 65536.0),
           1'b0,
           origin,
           requesting,

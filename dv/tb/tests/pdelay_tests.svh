@@ -776,6 +776,263 @@ task automatic test_pdelay_rx_reset_late();
   pd_wind_down(0);
 endtask
 
+// PDELAY_REFUSED AND PDELAY_REFUSED_RESET
+// Port 2 against a one-step peer that answers 1 us after each request every 20 us, over a cable
+// of 23.5 ns. One answer reports a turnaround 80 us short, which puts its sample near 40 us,
+// outside the +-32,768 ns a sample may take. That exchange is missed once, with or without a
+// receive reset later in it, and its sample never reaches PD_SAMPLE or PD_DELAY.
+
+localparam int PD_REFUSED_PORT = 2;
+localparam int PD_REFUSED_INTERVAL_US = 20;
+localparam int PD_REFUSED_SHIFT = 3;
+localparam realtime PD_REFUSED_CABLE = 23.5ns;
+localparam realtime PD_REFUSED_SHORT = 80us;
+localparam realtime PD_REFUSED_COUNTED = 3us;  // after the request, the response is in by then
+localparam realtime PD_REFUSED_RESET_AT = 4us;  // after the request
+localparam longint PD_REFUSED_LINK_DELAY = 64'd777 << 16;
+
+function automatic string pd_valid_text(bit valid);
+  if (valid) return "valid";
+  return "invalid";
+endfunction
+
+// Wait for the next Pdelay_Req the peer sees. It left at the tick that ended the exchange
+// before, and its own answer is not in yet.
+task automatic pd_next_request(rsp_model_pkg::rsp_ptp_peer peer, output realtime request_at);
+  int seen = peer.requests_seen;
+  wait (peer.requests_seen > seen);
+  request_at = pd_last_request_at(peer.port);
+endtask
+
+// The tick that ends the current exchange: PD_RESP_MISSED against the counts of the tick before,
+// and the valid flag in PD_VALID and PORT_STATUS
+task automatic pd_close_exchange(rsp_model_pkg::rsp_ptp_peer peer, string what, int missed,
+                                 bit expect_valid, inout pd_counts_t counts,
+                                 output realtime request_at);
+  pd_counts_t now;
+  bit valid;
+  pd_next_request(peer, request_at);
+  pd_read_counts(0, peer.port, now);
+  pd_valid(0, peer.port, valid);
+  $display("MEASURE %s: PD_RESP_MISSED +%0d, link delay %s at the tick that ends %s",
+           rsp_tb_log::test_name, now.missed - counts.missed, pd_valid_text(valid), what);
+  rsp_tb_env::check(now.missed - counts.missed == missed, $sformatf(
+                    "p%0d: PD_RESP_MISSED moved by %0d at the tick that ends %s, expected %0d",
+                    peer.port,
+                    now.missed - counts.missed,
+                    what,
+                    missed
+                    ));
+  rsp_tb_env::check(valid == expect_valid, $sformatf(
+                    "p%0d: link delay %s at the tick that ends %s, expected %s",
+                    peer.port,
+                    pd_valid_text(valid),
+                    what,
+                    pd_valid_text(expect_valid)
+                    ));
+  counts = now;
+endtask
+
+// Power up, start the peer and run four exchanges with the link delay valid at the end
+task automatic pd_refused_start(output rsp_model_pkg::rsp_ptp_peer peer,
+                                output pd_counts_t counts, output realtime request_at);
+  longint delay;
+  bit valid;
+  peer = new(0, PD_REFUSED_PORT, PD_PEER_BASE + 48'(PD_REFUSED_PORT));
+  ring_start(1);
+  pd_configure(0, PD_REFUSED_INTERVAL_US, PD_REFUSED_SHIFT, 3);
+  ring_set_link_delay(0, PD_REFUSED_PORT, PD_REFUSED_LINK_DELAY);
+  peer.cable = PD_REFUSED_CABLE;
+  peer.turnaround_low = 1us;
+  peer.turnaround_high = 1us;
+  peer.with_tag = 1'b1;
+  peer.path = 4'h1;
+  peer.start();
+  pd_peers[PD_REFUSED_PORT] = peer;
+  rsp_tb_env::apb(0).write_ok(REG_PD_CTRL, 32'h1 << PD_REFUSED_PORT);
+  repeat (5) pd_next_request(peer, request_at);
+  pd_read_counts(0, PD_REFUSED_PORT, counts);
+  pd_valid(0, PD_REFUSED_PORT, valid);
+  rsp_tb_env::check(valid, $sformatf(
+                    "p%0d: link delay not valid after four exchanges", PD_REFUSED_PORT));
+  rsp_tb_env::check(counts.missed == 0, $sformatf(
+                    "p%0d: PD_RESP_MISSED is %0d after four good exchanges",
+                    PD_REFUSED_PORT,
+                    counts.missed
+                    ));
+  pd_check_delay(0, PD_REFUSED_PORT, PD_REFUSED_CABLE, PD_BOUND, PD_REFUSED_SHIFT, delay);
+endtask
+
+// The exchange after the current one gets the short turnaround. Its miss counts as soon as the
+// sample is refused, and with_reset then holds the receive reset of the port for 8 cycles 4 us
+// after the request. silence_after leaves the requests after it unanswered. Returns at the tick
+// that ends it, with counts read there.
+task automatic pd_refused_exchange(rsp_model_pkg::rsp_ptp_peer peer, bit with_reset,
+                                   bit silence_after, bit expect_valid, inout pd_counts_t counts,
+                                   output realtime request_at);
+  string what = "the refused exchange";
+  pd_counts_t refused;
+  longint delay;
+  if (with_reset) what = {what, " with a receive reset"};
+
+  // Its request closes the exchange before
+  peer.turnaround_error = -PD_REFUSED_SHORT;
+  pd_close_exchange(peer, "the exchange before the refused one", 0, 1'b1, counts, request_at);
+  peer.turnaround_error = 0;
+  if (silence_after) peer.silent = 1'b1;
+
+  // Counted when refused, before any reset
+  #(request_at + PD_REFUSED_COUNTED - $realtime);
+  pd_read_counts(0, peer.port, refused);
+  rsp_tb_env::check(peer.answered == peer.requests_seen - peer.ignored, $sformatf(
+                    "p%0d: the peer has answered %0d of %0d requests by %0.1f us after the refused one",
+                    peer.port,
+                    peer.answered,
+                    peer.requests_seen - peer.ignored,
+                    PD_REFUSED_COUNTED / 1us
+                    ));
+  rsp_tb_env::check(refused.resp_rcvd - counts.resp_rcvd == 1, $sformatf(
+                    "p%0d: PD_RESP_RCVD moved by %0d for the response of the refused exchange, expected 1",
+                    peer.port,
+                    refused.resp_rcvd - counts.resp_rcvd
+                    ));
+  rsp_tb_env::check(refused.missed - counts.missed == 1, $sformatf(
+                    "p%0d: PD_RESP_MISSED moved by %0d once the sample of about 40 us was in, expected 1",
+                    peer.port,
+                    refused.missed - counts.missed
+                    ));
+
+  if (with_reset) begin
+    rsp_tb_env::check($realtime < request_at + PD_REFUSED_RESET_AT,
+                      "the receive reset is late for its exchange");
+    #(request_at + PD_REFUSED_RESET_AT - $realtime);
+    rsp_tb_env::node(0).reset_rx(peer.port, 8);
+  end
+
+  // Its tick: one miss, and the refused sample in neither PD_SAMPLE nor PD_DELAY
+  pd_close_exchange(peer, what, 1, expect_valid, counts, request_at);
+  pd_check_delay(0, peer.port, PD_REFUSED_CABLE, PD_BOUND, PD_REFUSED_SHIFT, delay);
+endtask
+
+// A good exchange after a refused one keeps or sets the flag and the value
+task automatic pd_good_exchange(rsp_model_pkg::rsp_ptp_peer peer, string what,
+                                inout pd_counts_t counts, output realtime request_at);
+  longint delay;
+  pd_close_exchange(peer, what, 0, 1'b1, counts, request_at);
+  pd_check_delay(0, peer.port, PD_REFUSED_CABLE, PD_BOUND, PD_REFUSED_SHIFT, delay);
+endtask
+
+// One-step Syncs into port 2 from 4 us after a request, clear of the peer's answers
+task automatic pd_refused_syncs(int first, int count, realtime request_at);
+  #(request_at + 4us - $realtime);
+  for (int i = 0; i < count; i++) begin
+    ring_phy_send(0, PD_REFUSED_PORT, tc_sync(first + i, i % 2 == 1), 40);
+    #600ns;
+  end
+endtask
+
+// What the transparent clock added to each of these Syncs from port 2 to port 3 beyond its
+// residence between the two SFDs, against the link delay it must add
+function automatic void pd_refused_sync_check(int first, int count, realtime link, string what);
+  rsp_gmii_phy ingress = rsp_tb_env::phy(0, PD_REFUSED_PORT);
+  rsp_gmii_phy egress = rsp_tb_env::phy(0, PD_REFUSED_PORT + 1);
+  for (int index = first; index < first + count; index++) begin
+    rsp_model_pkg::rsp_model_frame sent = null;
+    rsp_model_pkg::rsp_model_frame forwarded = null;
+    realtime added;
+    foreach (ingress.delivered[i]) begin
+      rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+          ingress.delivered[i]
+      );
+      if (frame.is_ptp() && frame.ptp_msg() == PTP_SYNC && frame.ptp_seq_id() == 16'(index))
+        sent = frame;
+    end
+    foreach (egress.received[i]) begin
+      rsp_model_pkg::rsp_model_frame frame = rsp_model_pkg::rsp_model_probe::from_tb(
+          egress.received[i]
+      );
+      if (frame.is_ptp() && frame.ptp_msg() == PTP_SYNC && frame.ptp_seq_id() == 16'(index))
+        forwarded = frame;
+    end
+    rsp_tb_env::check(sent != null, $sformatf(
+                      "Sync %0d %s never reached port %0d", index, what, PD_REFUSED_PORT));
+    rsp_tb_env::check(forwarded != null, $sformatf(
+                      "Sync %0d %s never left port %0d", index, what, PD_REFUSED_PORT + 1));
+    if (sent == null || forwarded == null) continue;
+    rsp_tb_env::check(forwarded.fcs_ok, $sformatf("Sync %0d %s left with a bad FCS", index, what));
+    added = real'(forwarded.ptp_correction() - sent.ptp_correction()) / 65536.0 * 1ns -
+        (forwarded.sfd_time - sent.sfd_time);
+    $display("MEASURE %s Sync %0d %s: link delay added %0.3f ns, expected %0.3f ns",
+             rsp_tb_log::test_name, index, what, added / 1ns, link / 1ns);
+    rsp_tb_env::check(added - link <= TC_LIMIT && link - added <= TC_LIMIT, $sformatf(
+                      "Sync %0d %s: the transparent clock added %0.3f ns for the link of port %0d, expected %0.3f ns within %0.1f ns",
+                      index,
+                      what,
+                      added / 1ns,
+                      PD_REFUSED_PORT,
+                      link / 1ns,
+                      TC_LIMIT / 1ns
+                      ));
+  end
+endfunction
+
+// Without a receive reset, with PD_LOST_LIMIT 2
+task automatic test_pdelay_refused();
+  rsp_model_pkg::rsp_ptp_peer peer;
+  pd_counts_t counts;
+  realtime request_at;
+  pd_refused_start(peer, counts, request_at);
+  rsp_tb_env::apb(0).write_ok(REG_PD_LOST_LIMIT, 32'd2);
+  pd_refused_exchange(peer, 1'b0, 1'b0, 1'b1, counts, request_at);
+  pd_good_exchange(peer, "the good exchange after the refused one", counts, request_at);
+  pd_wind_down(0);
+endtask
+
+// With PD_LOST_LIMIT 2 the refused exchange with a receive reset is one miss and leaves the link
+// delay valid. With the reset value 3, a refused exchange with a reset and one unanswered
+// exchange leave it valid, a second unanswered one makes it invalid, and Syncs from port 2 then
+// get LINK_DELAY instead of the measured value.
+task automatic test_pdelay_refused_reset();
+  rsp_model_pkg::rsp_ptp_peer peer;
+  pd_counts_t counts;
+  realtime request_at;
+  longint measured;
+  int ignored;
+  pd_refused_start(peer, counts, request_at);
+
+  // PD_LOST_LIMIT 2
+  rsp_tb_env::apb(0).write_ok(REG_PD_LOST_LIMIT, 32'd2);
+  pd_refused_exchange(peer, 1'b1, 1'b0, 1'b1, counts, request_at);
+  pd_good_exchange(peer, "the good exchange after the refused one", counts, request_at);
+
+  // PD_LOST_LIMIT 3, and Syncs while the measured link delay is valid
+  rsp_tb_env::apb(0).write_ok(REG_PD_LOST_LIMIT, 32'd3);
+  pd_read(0, PD_REFUSED_PORT, REG_PD_DELAY, measured);
+  pd_refused_syncs(100, 4, request_at);
+
+  // Refused with a reset, then two exchanges unanswered
+  ignored = peer.ignored;
+  pd_refused_exchange(peer, 1'b1, 1'b1, 1'b1, counts, request_at);
+  pd_close_exchange(peer, "the first unanswered exchange, two missed with PD_LOST_LIMIT 3", 1, 1'b1,
+                    counts, request_at);
+  pd_close_exchange(peer, "the second unanswered exchange, three missed with PD_LOST_LIMIT 3", 1,
+                    1'b0, counts, request_at);
+
+  // Syncs while it is invalid, in one more unanswered exchange
+  pd_refused_syncs(200, 4, request_at);
+  wait (peer.ignored >= ignored + 3);
+  peer.silent = 1'b0;
+  pd_close_exchange(peer, "the third unanswered exchange", 1, 1'b0, counts, request_at);
+  pd_good_exchange(peer, "the first good exchange after three missed", counts, request_at);
+
+  pd_wind_down(0);
+  #(3 * PD_REFUSED_INTERVAL_US * 1us);
+  pd_refused_sync_check(100, 4, real'(int'(measured)) / 65536.0 * 1ns,
+                        "while the link delay is valid");
+  pd_refused_sync_check(200, 4, real'(PD_REFUSED_LINK_DELAY) / 65536.0 * 1ns,
+                        "after three missed exchanges");
+endtask
+
 // RING OF FOUR
 
 // Mean time from the transmit timestamp point of the peer to the receive timestamp point of this
