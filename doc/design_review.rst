@@ -217,3 +217,21 @@ Release 1.1 was read again against the interface specification by working concre
      - minor
      - The refill count starts at one, and ``TICKS`` 0 acts as 1. The checker asserts the refill period.
      - ``bmc_bucket_rate``, the refill case of ``unit_bmc``
+
+Faults found in release 1.1.1
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR30
+     - A peer delay sample refused in the pipeline counts its exchange missed, and a receive reset of the port later in the same exchange counts it again at the tick. With ``PD_LOST_LIMIT`` 2 one such exchange makes the link delay invalid, and the transparent clock falls back to ``LINK_DELAY`` one exchange early.
+     - major
+     - A port keeps a flag for an exchange that has counted its miss, and the tick counts no exchange that has it. The checker asserts at most one miss per exchange, also for a result that comes back after the tick.
+     - ``pdelay_refused_reset``, ``pdelay_miss_orders``, the directed exchanges of ``unit_pdelay``

@@ -112,8 +112,6 @@ Weaknesses
      - The rule of the interface specification (Port transmit reset) names this exception. ``tx_reset_sync`` saw at most 832 ns of idle after a reset with frames of up to 300 bytes, and longer cut frames were not measured.
    * - An Announce of a sender already in a port's table passes the rate limit without a token, so up to two fixed senders a port are not rate-limited.
      - Each refreshes only its own entry, and a storm of new identities still spends tokens. The limit must not starve the port's best sender.
-   * - A peer delay result that fails its range check in the same cycle as a receive reset of its port may count ``PD_RESP_MISSED`` twice.
-     - Found by reading the fix of the late receive reset, not shown by a test. The dropped result of a lost exchange should prevent it, and the window is a few cycles wide.
    * - In a transmit reset test, a Sync that arrived before the reset once left after one that arrived during it.
      - The later Sync had VLAN priority 7 and the earlier one priority 0, so the transmit side took it first as the interface specification allows. Over eight seeds of ``tx_reset_sync`` no order was broken within one class and priority, but the specification does not promise that order and no test checks it.
    * - A timed frame on the XGMII always starts in lane 0 and starts the deficit idle count afresh.

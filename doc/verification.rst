@@ -2228,6 +2228,29 @@ Each fault found in release 1.1 (Design review, section Faults found in release 
 
 The servo testbench took its rate check from a single reading of ``freq_adj`` after 158 Sync pairs. With the exact set, the servo's step lands half a nanosecond nearer, the loop takes another path and that reading missed 3 % of 30 ppm. The check now takes the rate of the residence counter, which runs at ``freq_adj`` and is never slewed, over 2,000 Sync pairs after the lock, within the same 3 % (servo note, section Verification). With the integrator gain zeroed, its sign reversed or its shift ignored in a copy of the servo, the check fails.
 
+Tests of the faults of release 1.1.1
+------------------------------------
+
+The fault found in release 1.1.1 (Design review, section Faults found in release 1.1.1) has tests that were run on the RTL of release 1.1.1 and failed, and pass on this tree. The top-level tests were written from the interface specification without reading the RTL, and the unit cases beside the fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Release 1.1.1
+     - This tree
+   * - ``pdelay_refused_reset``
+     - 4 errors: ``PD_RESP_MISSED`` +2 and the link delay invalid at the tick that ends the refused exchange with ``PD_LOST_LIMIT`` 2, and with the reset value 3 the link delay invalid after two missed exchanges
+     - passes, one miss for the exchange and the link delay invalid only at the third
+   * - ``pdelay_miss_orders``
+     - 12 errors at each of seeds 1 to 3, in phases a, c and d (+2 after one refused and reset exchange, +4 after two)
+     - passes at seeds 1 to 3
+   * - ``unit_pdelay``
+     - 40 failed checks in the directed exchanges (refusal then reset, refusal and reset in one cycle, refusal, second response and reset). With the new gate taken off a copy of the mended unit, ``a_one_miss`` fired at each of their three ticks
+     - passes in the simulator and in Verilator
+
+``pdelay_refused``, the same exchange without the reset, passes on both. In a sweep by hand of the reset time from 0.9 µs to 15 µs after the refused request in 8 ns steps, release 1.1.1 counted the exchange twice at every point from 1,760 ns on, and this tree counted it once at all 112 points.
+
 Continuous integration
 ----------------------
 
