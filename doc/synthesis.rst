@@ -228,7 +228,7 @@ inside the unit.
 Results
 -------
 
-``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 482,363 cells (142,831 registers) and 239,574 um\ :sup:`2` with 155 macros. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The synthesis that ``make pnr-top`` made of the RTL with the fixes of release 1.1 gave 483,005 cells (142,967 registers) and 239,658 um\ :sup:`2`, and its estimate missed the core clock by 101 ps on ``gmii_rx_rst_n[5]`` into the first stages of its receive FIFO synchronizers and by 38.9 ps on the worst core path (``SERVO_CTRL`` into the time base's scaled adjustment). The rest of this section is from the synthesis before the fixes. The layout estimate misses the core clock by 108 ps on the reset port ``gmii_rx_rst_n[0]`` into the first stages of its receive FIFO synchronizers (see below) and by 37.2 ps on the worst core path, in the transparent clock of port 4 (``link_add_q`` into ``base_low``). The worst XGMII paths of the netlist before buffering are the CRCs (-678 ps on transmit, a fan-out group that meets the clock once buffered, and -504 ps on receive, -130 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). A run one commit earlier, before a one-line change in forwarding, gave 481,059 cells and put the worst estimates on ``xgmii_rx_rst_n`` (-127 ps) and in the peer delay calculation (-43.2 ps). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
+``make synth`` of this tree, with the 10 Gb/s MAC, the port 4 attachment and the shared buffer in 128-bit rows, gave 484,282 cells (142,973 registers) and 239,716 um\ :sup:`2` with 155 macros, in the run that ``make pnr-top`` made before its layout. Release 1.0 gave 442,396 cells and 232,771 um\ :sup:`2` with 151 macros. The estimate of this tree misses the core clock by 132 ps on ``gmii_tx_rst_n[5]`` into the first stages of its transmit FIFO synchronizers and by 15.8 ps on the worst core path, in the transparent clock of port 4 (``egress_res`` into ``res_low``). The rest of this section is from the synthesis before the fixes of release 1.1. The layout estimate misses the core clock by 108 ps on the reset port ``gmii_rx_rst_n[0]`` into the first stages of its receive FIFO synchronizers (see below) and by 37.2 ps on the worst core path, in the transparent clock of port 4 (``link_add_q`` into ``base_low``). The worst XGMII paths of the netlist before buffering are the CRCs (-678 ps on transmit, a fan-out group that meets the clock once buffered, and -504 ps on receive, -130 ps with its heavy stages taken at 150 ps), which layout meets with more than 900 ps to spare in the unit (Layout, Results). A run one commit earlier, before a one-line change in forwarding, gave 481,059 cells and put the worst estimates on ``xgmii_rx_rst_n`` (-127 ps) and in the peer delay calculation (-43.2 ps). The figures below were measured by ``make synth`` on an earlier tree, with every unit of that tree in the build (QuadBox forwarding, two-step generation and the servo's first-acquisition guard included) and with the crossing limits of the Constraints section. The estimate includes the buffer trees, clock tree, wires and cell sizing that layout will add. The static timing of the written netlist does not. Its cells still have their first size and its nets no buffers, so every net with many loads, and every long single add, shows a delay there that layout will remove.
 
 .. list-table::
    :header-rows: 1
@@ -631,8 +631,10 @@ Results
 ~~~~~~~
 
 Every figure of the table below comes from one ``make pnr`` of all 20 unit module
-types on the RTL and constraints of this tree, with ``NUM_CORES=2 NPROC=2``, and the
-last column from the ``make equiv`` that followed it. Each unit was synthesized and
+types on the RTL and constraints of this tree, with ``NUM_CORES=2 NPROC=2``, which
+took 50 minutes beside the whole-top layout. The last column is from the
+``make equiv`` that followed it on four threads (``NPROC=4``), which proved the 20
+routed netlists in 3.5 minutes with 1.6 GB at most. Each unit was synthesized and
 laid out afresh in emptied folders. Setup and hold slack are the worst of each clock
 at WC and at BC on extracted wires after detailed routing, with the uncertainties of
 the SDC. The area is that of the standard cells, with the clock tree and repair
@@ -755,12 +757,12 @@ count after its last pass for every unit and found it zero.
      - proved, exit 0
    * - ``rsp_pdelay`` (peer delay)
      - ``clk``
-     - 50,965
+     - 50,559
      - 0
-     - 5,893 + 0
-     - 64.7
-     - +295.1 / +904.7
-     - +41.5 / +16.8
+     - 5,865 + 0
+     - 64.4
+     - +242.8 / +877.9
+     - +36.5 / +15.6
      - 0
      - 0
      - proved, exit 0
@@ -919,8 +921,8 @@ count after its last pass for every unit and found it zero.
      - 0
      - proved, exit 0
 
-All 20 unit module types pass. One of each type holds 523,330 standard cells of
-61,038 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
+All 20 unit module types pass. One of each type holds 522,924 standard cells of
+61,010 um\ :sup:`2` and 155 macros of 171,947 um\ :sup:`2`. Every unit routes with no
 violation and no unrouted net, every routed netlist is proved equal to its RTL, and
 setup and hold are met everywhere. The worst setup slack at WC is that of the buffer
 (+3.8 ps), on the path from the writer input ``wr_i[2].word`` through admission to
@@ -933,7 +935,10 @@ its figure moves by more than 100 ps between syntheses of nearly the same RTL. T
 servo (+137.5 ps), the port 4 attachment (+142.3 ps) and the host port (+153.2 ps)
 follow. The units whose RTL the fixes of this tree changed (classifier, best-master
 unit, transparent clock, peer delay, time base and both MACs through their FIFO)
-meet the core clock by +219.0 ps or more at WC.
+meet the core clock by +219.0 ps or more at WC. The peer delay unit, with the flag per
+port that keeps a refused exchange from counting a second miss, meets it by +242.8 ps.
+The other 19 units, whose RTL that flag did not touch, came out with the same cells,
+area and slack as in their layout before it, to the last digit.
 
 Hold slack at BC ends between +13.0 ps and +24.5 ps on every unit (+40.2 ps on the
 PTP record fork), because the repair before routing pads the ends to its 20 ps margin
@@ -959,10 +964,11 @@ Whole top
 ~~~~~~~~~
 
 ``make pnr-top NUM_CORES=4`` synthesized the whole top of this tree afresh and laid
-it out with the settings and constraints above, in 753 s of flow steps on four
-cores and 9.2 GB at most, beside other jobs. The layout check passes: setup and hold
-are met on every clock at both corners, every net is routed, and the route DRC
-report holds no violation.
+it out with the settings and constraints above, in 2,361 s of flow steps on four
+cores and 10.2 GB at most. It ran beside ``make pnr`` of the units on two more cores,
+in a build folder of its own, and took 44 minutes with synthesis. The layout check
+passes: setup and hold are met on every clock at both corners, every net is routed,
+and the route DRC report holds no violation.
 
 .. list-table::
    :header-rows: 1
@@ -970,28 +976,40 @@ report holds no violation.
    * - Item (``make pnr-top``)
      - Result
    * - hold buffers
-     - 123,240 after the clock tree, 42,023 after global routing, then the repair after detailed routing on extracted wires
+     - 119,773 after the clock tree, where the repair stopped at its buffer limit, 77,021 after global routing, and 430 (with 225 resized cells) in the repair after detailed routing on extracted wires
    * - cells and area
-     - 684,161 standard cells, 84,713 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 48.7 % of a core of 526,492 um\ :sup:`2`
+     - 701,892 standard cells, 86,726 um\ :sup:`2`, and 155 macros, 171,947 um\ :sup:`2`, 49.1 % of a core of 526,532 um\ :sup:`2`
    * - detailed routing
-     - 39,271 violations after the first pass, 0 at its end, no unrouted net, 0 markers in the route DRC report after the check deleted the register file obstructions
+     - 41,688 violations after the first pass, 0 at its end and again at the end of both reroutes of the repair after routing, 4.28 m of wire, no unrouted net, 0 markers in the route DRC report after the check deleted the 172 register file obstructions
    * - core clock (2,500 ps), setup WC / BC
-     - +46.5 / +817.7 ps
+     - +3.8 / +803.3 ps
    * - core clock, hold WC / BC
-     - +46.9 / +11.2 ps
+     - +38.9 / +13.3 ps
    * - GMII receive clocks (8,000 ps), worst setup WC, worst hold BC
-     - +845.9 ps (port 4), +17.9 ps (port 2)
+     - +910.1 ps (port 5), +18.3 ps (port 5)
    * - GMII transmit clocks (8,000 ps), worst setup WC, worst hold BC
-     - +1,431.8 ps (port 4), +19.7 ps (ports 3 and 4)
+     - +1,584.5 ps (port 4), +19.3 ps (port 0)
    * - XGMII receive clock (6,400 ps), setup WC, hold BC
-     - +1,678.1 ps, +18.2 ps
+     - +1,572.1 ps, +16.8 ps
    * - XGMII transmit clock (6,400 ps), setup WC, hold BC
-     - +1,277.3 ps, +17.6 ps
+     - +1,283.0 ps, +17.7 ps
+
+The core clock meets setup at WC by 3.8 ps only. The worst path runs from the APB
+input ``paddr[13]`` into the peer delay configuration register of the CSR unit
+(``u_csr.u_ptp.pdelay_cfg[0]``). Of the 2,074 ps that it takes after the input delay
+at WC, 1,095 ps are the 41 hold buffers that the repairs put on it. The input's
+minimum delay of 100 ps counts from the clock's source, while the register's clock
+arrives through the tree (624 ps later at WC), so hold at BC needs that padding and
+setup at WC pays for it. The worst path between registers meets the core clock by
++105.4 ps (a 32-bit counter of the APB block, ``u_csr.u_apb.evict_count``). On
+extracted wires after the first detailed routing the core clock missed setup at WC by
+97.2 ps, with its worst end at the APB read data register (``u_csr.u_apb.rdata_q``).
+The repair after routing took this to -19.7 ps in its first round and to +3.8 ps in
+its second.
 
 The layout of release 1.1, before the fixes of this tree and with the receive inputs
 still timed with 400 to 500 ps of hold credit, had 652,840 cells and met the core
-clock by +94.2 ps at WC and hold by +9.7 ps at BC. The paths behind the worst core
-figures of this run were not read out.
+clock by +94.2 ps at WC and hold by +9.7 ps at BC.
 
 The whole-top attempts on release 1.0 are described below. Its fifth and last attempt
 failed the check on the router's own count of 14 V4 vias beside the pin access
@@ -1079,7 +1097,7 @@ The simulations run synthesis's netlist with the PDK's cell models, without
 their timing, and the macro models of ``syn/models``. The cover-point collectors
 of the testbench are left out, because they bind to signals inside ``rsp_top``
 that the flat netlist does not have. Every check below was run on synthesis's netlist
-of the whole top of this tree (483,005 cells), the one that ``make pnr-top`` laid out.
+of the whole top of this tree (484,282 cells), the one that ``make pnr-top`` laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1089,16 +1107,16 @@ of the whole top of this tree (483,005 cells), the one that ``make pnr-top`` lai
      - Result
    * - ``ring_sync``, four switches in a ring, host frames and 24 Syncs through three transparent clocks each
      - ``make netlist-test``
-     - passed, 359 frames matched by the model with no error, transparent-clock error at most 2 ns over 72 hops
+     - passed in 6 minutes, 359 frames matched by the model with no error, transparent-clock error at most 1.5 ns over 72 hops for Syncs and 2.0 ns for Syncs with a VLAN tag
    * - start from unknown state, all resets low for 64 core cycles, then every control output and the XGMII transmit pins checked at every clock edge for 6,000 core cycles
      - ``make netlist-reset``
      - passed, 75,188 checks, every control output and XGMII transmit pin known after reset
    * - synthesis's netlist against the RTL, after four rounds of every clock
-     - ``make equiv-top EQUIV_NETLIST=build/synth/rsp_top_net.v EQUIV_NAME=synth``
-     - proved (exit 0) in about 8 minutes on three threads beside other jobs. Release 1.0 gave no answer in two runs in reset mode
+     - ``make equiv-top EQUIV_NETLIST=$(BUILD)/synth/rsp_top_net.v EQUIV_NAME=synth``
+     - proved (exit 0) at the first run, in 11 minutes on four threads (``NPROC=4``) with 5.8 GB at most under the default limit of 8 GB, 17,162 points compared. Release 1.0 gave no answer in two runs in reset mode
    * - the routed netlist of ``make pnr-top`` against the RTL, after four rounds of every clock
      - ``make equiv-top``
-     - proved (exit 0) in about 11 minutes on four threads with a memory limit of 16 GB (``EQUIV_MEMORY_GB=16``). A first run with three threads and the default limit of 8 GB, beside other layouts and simulations, ended without an answer (exit 2), its report saying that time or memory ran short while the designs were read
+     - proved (exit 0) at the first run, in 3.6 minutes on four threads with 9.2 GB at most under a limit of 16 GB (``make equiv-top EQUIV_MEMORY_GB=16 NPROC=4``), 17,162 points compared. Its peak lies above the default limit of 8 GB
 
 Equivalence
 ~~~~~~~~~~~
@@ -1127,10 +1145,10 @@ macro pin before any write. Synthesis now keeps every register whose power-up va
 can outlast the four reset cycles of the check. The check itself is not relaxed.
 
 On this tree ``make equiv-top`` proved both synthesis's netlist and the routed
-netlist of the whole top equal to the RTL in replace mode, each in under six
-minutes on three threads, and did so again for both netlists of the first whole-top
-layout one commit earlier. On release 1.0 the check of synthesis's netlist gave no
-answer in two runs in reset mode (90 minutes on one thread, and 65 minutes on four
+netlist of the whole top equal to the RTL in replace mode, each at the first run
+(section Netlist checks), and ``make equiv`` proved all 20 routed units, the two
+MACs in replace mode and the others in reset mode. On release 1.0 the check of
+synthesis's netlist gave no answer in two runs in reset mode (90 minutes on one thread, and 65 minutes on four
 threads, 6.1 GB), and neither compared a point. Replace mode leaves the resets out
 of the comparison, so it does not show that the netlist starts as the RTL does.
 ``make netlist-reset`` covers that part.
