@@ -72,9 +72,9 @@ Weaknesses
      - The interface specification gives no time from a frame's SFD to its decisions, and the model's delays (250 ns after the header bytes, 150 ns after the last byte) were measured on GMII and are used on the XGMII as well. In ``redbox_prp_pair`` and its XGMII form the LAN B copy of a frame can come round the ring to node 0 close to the time node 0 learns the sender from the LAN A copy, and the model then judges its removal as ``OWN`` exactly. The seeds run so far passed, which does not show that every seed keeps the two apart.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
-   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -101 ps on them (``gmii_rx_rst_n[5]`` in the synthesis of this tree's ``make pnr-top``). Its worst core path is -38.9 ps (``SERVO_CTRL`` of the register block into the time base's scaled adjustment ``adj_scaled``).
-     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the time base alone met it with +219.0 ps.
-   * - The whole top meets the core clock at WC by +46.5 ps and hold at BC by +11.2 ps (``make pnr-top``), and the buffer unit laid out alone meets the core clock by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output. The paths behind the whole-top figures were not read out. The layout of release 1.1 met the core clock by +94.2 ps, on a path from the APB input ``pstrb[2]`` into the register block, with hold buffers at the input.
+   * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -132 ps on them (``gmii_tx_rst_n[5]`` into its transmit FIFO synchronizers in the synthesis of this tree's ``make pnr-top``). Its worst core path is -15.8 ps (``egress_res`` into ``res_low`` in the transparent clock of port 4).
+     - The limit is written between clocks, and layout timing applies it only there. Synthesis sizes cells until its estimate about meets the period. The whole-top layout met setup on every clock, and the transparent clock alone met it with +260.3 ps.
+   * - The whole top meets the core clock at WC by +3.8 ps and hold at BC by +13.3 ps (``make pnr-top``), on a path from the APB input ``paddr[13]`` into the peer delay configuration register, of which 1,095 ps are 41 hold buffers. The worst path between registers has +105.4 ps. The buffer unit laid out alone meets the core clock by +3.8 ps (``make pnr``), on a path from a writer input straight through admission to an output. The earlier whole-top layout of release 1.1.1 met the core clock by +46.5 ps, and that of release 1.1 by +94.2 ps on a path from the APB input ``pstrb[2]`` into the register block, also with hold buffers at the input.
      - The hold buffers come from the minimum input delay of 100 ps, which is counted from the clock source while the registers see about 460 to 720 ps of clock tree latency. The buffer's through path has 20 % of the period inside the unit by the unit SDC, and in the whole top it met setup with the rest of the core clock's paths. Forwarding went from +154.5 ps in release 1.0 to +40.0 ps and then +23.7 ps on this tree, the last after a one-line change, so figures of this size move by about 100 ps between syntheses.
    * - The two MACs and the whole top are proved equal to their RTL in replace mode only (``make equiv``, ``make equiv-top``), because they have several clocks and the checker counts reset cycles on one clock. Nothing is compared during four rounds of every clock after power-up, and glitches and crossings between clocks are not judged.
      - Units of one clock are proved in reset mode. The start from unknown state through reset is checked on synthesis's netlist by ``make netlist-reset``, and the crossings are limited to the synchronizer and FIFO wrappers by the house rules.
