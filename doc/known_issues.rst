@@ -70,6 +70,8 @@ Weaknesses
      - From empty build folders the run took 14 minutes on two cores, nearly all of it in the builds, which would take CI, now at 23.5 minutes, past its half hour. All 18 unit testbenches passed in both simulators, with Verilator seeds 1 to 12 and simulator seeds 1 to 6.
    * - The reference model orders proxy learns against proxy lookups, and the sequence numbers that interlink frames and host frames draw from the node's one counter, by its estimated decision times, without a race window.
      - The interface specification gives no time from a frame's SFD to its decisions, and the model's delays (250 ns after the header bytes, 150 ns after the last byte) were measured on GMII and are used on the XGMII as well. In ``redbox_prp_pair`` and its XGMII form the LAN B copy of a frame can come round the ring to node 0 close to the time node 0 learns the sender from the LAN A copy, and the model then judges its removal as ``OWN`` exactly. The seeds run so far passed, which does not show that every seed keeps the two apart.
+   * - The ``.ci/run`` of release 1.1.2 took 45 minutes, above the half hour.
+     - Every simulation runs on about three threads, so eight slots load eight cores about three times over, and the tests took 2 to 2.5 times their table times (Verification, section Continuous integration). The run of release 1.1.1 took 22 minutes with the same simulator, and the cause of the difference was not found.
    * - The seven-switch QuadBox tests (``quadbox_ring``, ``quadbox_r3``, ``quadbox_sync``, ``quadbox_commit``) take 4 to 11 minutes alone and ran past the runner's 1,800 s limit on a machine loaded about eight times over.
      - The limit is a wall-clock guard of the runner, not a cycle watchdog. The tests passed when run with fewer jobs beside them. ``make test-full`` takes a higher limit through ``TEST_TIMEOUT``, and with three jobs at a load of 15 to 56 its QuadBox tests took 6.2 to 10.3 minutes each.
    * - The synthesis estimate applies the 2,000 ps crossing limit to the paths from the port reset inputs into the first synchronizer stages and reports -132 ps on them (``gmii_tx_rst_n[5]`` into its transmit FIFO synchronizers in the synthesis of this tree's ``make pnr-top``). Its worst core path is -15.8 ps (``egress_res`` into ``res_low`` in the transparent clock of port 4).

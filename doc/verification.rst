@@ -2516,6 +2516,8 @@ The ``.ci/run`` of the tree with the 10 Gb/s interlink passed in 1,392 s (23 min
 
 The ``.ci/run`` of release 1.1.1, with the fixes of the faults of release 1.1 and their tests, passed in 1,343 s (22 min 23 s) on a clean clone with an empty HOME. The runner took 1,329 s on eight slots for the 161 tests (20 unit testbenches and 141 top-level tests) and the four steps: 20 of 20 proofs in 156 s, the servo model, the coverage subset at 97.7 % of lines and 97.8 % of branches in 621 s, and 71 of the 73 enabled mutant rows killed or proved with the 2 waived rows surviving, in 661 s. Two runs before it failed the coverage step alone: the Verilator build refused a function of the transmit reset tests that called a task, and then ``xg_reset_rx`` lost a frame that began inside the longer FIFO flush after a receive reset, which the specification allows. Both were mended in the testbench. ``dv/tests/test_durations.txt`` was not written again.
 
+The ``.ci/run`` of release 1.1.2, with the peer delay fix and its three top-level tests, passed in 2,707 s (45 min 7 s) on a clean clone with an empty HOME and no other job on the machine. The runner took 2,686 s on eight slots for the 164 tests (20 unit testbenches and 144 top-level tests) and the four steps: 20 of 20 proofs in 239 s, the servo model, the coverage subset at 97.7 % of lines and 97.8 % of branches in 1,171 s, and 71 of 73 mutant rows killed or proved in 1,123 s with the two waived rows surviving. That is above the half hour. The run used 339 minutes of user processor time, and the load average reached 52 on eight cores, because every simulation runs on about three threads of its own. The tests took 2 to 2.5 times their durations-table times (``step_timeouts`` 114 s against 47 s, and 40 s when run alone afterwards), and the mutants used 3,108 processor seconds where the run of release 1.1 used 1,769. The cause of the rise against the run of release 1.1.1 was not found, and the simulator's version is the same.
+
 Before the CI forms, the last ``.ci/run`` on a clean clone with an empty HOME took 35 min 12 s on the developers' machine. Its runner took 2,086 s on eight slots for the 128 tests and the four steps (the proofs 213 s, the coverage subset 912 s and the mutants 1,305 s).
 
 No ``.ci/run`` has been made with the CI forms, so the figures below are a plan from the durations table (``make_durations.py --plan 8``), not a measured run. The table keeps the wall times of the first CI run with the steps for every job whose form did not change. The 19 CI forms were run by ``make test-only NPROC=3`` from an empty simulator cache while other work kept the machine's load at 40 to 80 on eight cores, and the table takes the processor time of each (``--cpu``). All of them passed except ``quadbox_commit``, whose model did not yet follow the window in which the box's host frames may take either set.
